@@ -1,0 +1,150 @@
+Microarchitecture
+=================
+
+This document describes how the units of Qinling-PSW connect inside
+``qps_switch``. What is seen at the ports and registers is specified in the
+interface specification, and this document never overrides it. The types
+named here are defined in ``qps_pkg``, and every module takes them as type
+parameters.
+
+Units and instances
+-------------------
+
+Port 0 is the upstream port and ports 1 to N are downstream ports. A TLP
+source is a port (0 to N) or the generator, whose source number is N+1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Job
+   * - ``qps_ingress``
+     - one per port
+     - Receive, decode, checks, credits, header store, live context, line writes
+   * - ``qps_route``
+     - one per port
+     - Routing decision from the header and the register snapshot
+   * - ``qps_buffer``
+     - one
+     - 1,024 lines in 16 banks, allocator, free bitmaps, shared pool
+   * - ``qps_egress``
+     - one per port
+     - Order queue (``qps_order_queue``), scheduler, header and line fetch, beat assembly
+   * - ``qps_tlp_gen``
+     - one
+     - Completions and messages that the switch originates, with its own header store
+   * - ``qps_config``
+     - one
+     - Virtual bridge registers, snapshot, INTx and MSI
+   * - ``qps_contain``
+     - one
+     - Port state, containment, error status, log records and counters
+
+Primitives are ``qps_ram_1p``, ``qps_ram_1r1w``, ``qps_reset_sync``,
+``qps_fifo`` and ``qps_rr_arb``.
+
+Interface contracts
+-------------------
+
+Every interface below is synchronous to ``clk``. A struct with a ``valid``
+field carries one transfer in each cycle where ``valid`` is high unless a
+grant or ready signal is named.
+
+Routing
+~~~~~~~
+
+``route_req`` carries the received header for one cycle. ``route_rsp`` is
+valid exactly ``QPS_ROUTE_LAT`` cycles later, in request order, one per
+cycle. The route unit samples the snapshot in the request cycle.
+
+Enqueue
+~~~~~~~
+
+``enq`` pushes one token into the FIFO of (source, class) at every egress
+whose bit is set in ``mask``. The header RAM write of the entry happens in
+the same cycle or earlier, so a header read granted in the next cycle sees
+it. FIFOs are sized by ``qps_path_depth`` and never refuse a token. A token
+with more than one egress has ``shared`` set, and its readers free no lines.
+
+Take-back
+~~~~~~~~~
+
+``takeback_req`` names the newest token of (source, class) for every egress
+in ``mask``. Each of these egresses answers in the next cycle on
+``takeback_rsp[source]`` with ``taken`` high if the token was still queued
+and not picked, and removes it. A token not taken has a reader, which will
+release it. The ingress enqueues no token of the same class before every
+answer is in, and it frees nothing of the entry until then.
+
+Live context
+~~~~~~~~~~~~
+
+``live`` shows the entry being received from the cycle its token is
+enqueued until at least one cycle after ``state`` leaves ``QPS_TAIL_OPEN``.
+``lines[i]`` is valid for ``i < count``, and a line is listed only after its
+``line_wr_done``, so a read requested in the next cycle returns its data.
+``count`` never decreases while the same entry is shown. The line RAM entry
+is written, and the entry's final flag set, in the cycle ``state`` becomes
+final.
+
+Header store reads
+~~~~~~~~~~~~~~~~~~
+
+A reader holds ``hdr_rd_req`` (store, entry) until the store grants it.
+The store answers exactly ``QPS_HDR_RD_LAT`` cycles after the grant on
+``hdr_rd_rsp`` with ``reader`` set. ``final_valid`` is high when the tail
+had been recorded at the grant, and then ``lines`` is valid. Otherwise the
+reader uses the live context, which it must have watched since the grant
+cycle. Readers are the egresses (numbered by port) and the generator
+(number N+1). Each store has one read port, shared by a round-robin arbiter.
+
+Release
+~~~~~~~
+
+A reader that ends with an entry sends ``release_out`` once, naming the
+store, the entry, ``freed`` (the lines it freed, always the first
+``freed`` lines in order) and ``abandoned`` (it ended before it saw a final
+state). The store counts releases against the readers of the entry, frees
+the remaining lines at one per cycle when the last reader has released and
+the tail is final, frees the entry, and returns credits if the TLP was
+counted. A store can take a release from every reader in one cycle.
+
+A request answered by the switch has the generator as its only reader. The
+generator releases the request entry when the egress has released the
+generator's completion, so the request keeps its NP credit until then.
+
+Line store
+~~~~~~~~~~
+
+``line_wr`` offers one 64-byte line. ``line_wr_done`` returns the line used
+for each offered line, in order, after a variable delay bounded by the skid
+depth. ``line_rd_req`` is held until ``line_rd_gnt``, and ``line_rd_rsp``
+carries the data ``QPS_BUF_RD_LAT`` cycles after the grant, in grant order.
+Frees arrive on any number of ports in one cycle. ``pool_req.grow`` asks for
+one line for the class and ``pool_gnt`` answers in the next cycle.
+``pool_req.shrink`` gives one line back and is never refused.
+
+Generator requests
+~~~~~~~~~~~~~~~~~~
+
+An ingress issues ``gen_req`` for a request the switch answers with UR, at
+the tail, and only if the tail is good. The generator never refuses it.
+The configuration unit and the egresses use ``gen_req`` with a ready.
+``passes_posted`` marks the completion of a configuration or I/O write.
+
+Log records
+~~~~~~~~~~~
+
+Every ingress and egress drives ``log_rec`` for one cycle per record, and
+the containment unit takes a record from every producer in every cycle.
+Triggers of containment are derived from the records of the port itself.
+
+Port state
+~~~~~~~~~~
+
+``port_open`` allows an egress to transmit and the routing of tokens toward
+the port. ``contain_drop`` makes an ingress drop everything it receives.
+``fc_enable`` allows an ingress to raise ``fc_valid``. ``quiescent`` says an
+ingress holds no entry or line, and ``drained`` says a closed egress holds
+no token.
