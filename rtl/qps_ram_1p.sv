@@ -1,8 +1,8 @@
 // One-port RAM wrapper
 
 module qps_ram_1p #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 256,
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 256,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
@@ -13,8 +13,11 @@ module qps_ram_1p #(
     output logic [ WIDTH-1:0] read_data
 );
 
+  // Map the data store shape to the platform macro
 `ifdef QPS_ASAP7_MACROS
-  if (DEPTH == 64 && WIDTH == 256) begin : g_macro
+  localparam bit UseMacro = (DEPTH == 64) && (WIDTH == 256);
+
+  if (UseMacro) begin : g_macro
     fakeram7_64x256 u_macro (
         .clk(clk),
         .ce_in(enable),
@@ -23,13 +26,15 @@ module qps_ram_1p #(
         .wd_in(write_data),
         .rd_out(read_data)
     );
-  end else begin : g_array
+  end
 `else
-  begin : g_array
+  localparam bit UseMacro = 1'b0;
 `endif
+
+  if (!UseMacro) begin : g_array
     logic [WIDTH-1:0] mem[DEPTH];
 
-    // Read before write, registered output
+    // Write, or read with a registered output
     always_ff @(posedge clk) begin
       if (enable) begin
         if (write) mem[addr] <= write_data;
