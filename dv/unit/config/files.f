@@ -1,0 +1,7 @@
+rtl/qps_pkg.sv
+rtl/qps_fifo.sv
+rtl/qps_config_bridge.sv
+rtl/qps_config_interrupt.sv
+rtl/qps_config.sv
+dv/unit/config/tb_config_env.sv
+dv/unit/config/tb_config.sv

@@ -1,0 +1,309 @@
+// Configuration space of the virtual bridges
+
+module qps_config
+  import qps_pkg::*;
+#(
+    parameter qps_cfg_t CFG = QPS_CFG_STORAGE,
+    parameter type cfg_req_t = qps_cfg_req_t,
+    parameter type gen_req_t = qps_gen_req_t,
+    parameter type reg_req_t = qps_reg_req_t,
+    parameter type msg_req_t = qps_msg_req_t,
+    localparam int unsigned NPORTS = qps_num_ports(CFG),
+    localparam int unsigned STATUS_EVENTS = 10
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Local accesses from the upstream ingress, answered through the generator
+    input  cfg_req_t cfg_req,
+    output gen_req_t gen_req,
+    input  logic     gen_req_ready,
+
+    // Routing snapshot
+    output qps_snap_t snap,
+
+    // Registers held by the containment unit
+    output reg_req_t        reg_req,
+    input  logic     [31:0] reg_rdata,
+
+    // Link state and control
+    input  logic [NPORTS-1:0] link_up,
+    input  logic [       3:0] link_speed     [NPORTS],
+    input  logic [       5:0] link_width     [NPORTS],
+    input  logic [NPORTS-1:0] port_open,
+    output logic [NPORTS-1:0] secondary_reset,
+    output logic [NPORTS-1:0] link_disable,
+
+    // Interrupt messages
+    output msg_req_t msg_req,
+    input  logic     msg_req_ready,
+
+    // Bus Number field of the request on cfg_req, and the bus each bridge captured
+    input  logic [       7:0]      cfg_bus,
+    output logic [NPORTS-1:0][7:0] bridge_bus,
+
+    // Status bits set by other units, one pulse per event
+    input logic [NPORTS-1:0][STATUS_EVENTS-1:0] status_event,
+
+    // Assert_INTx or Deassert_INTx of a downstream port at the head of the upstream posted path
+    input logic                  intx_valid,
+    input logic [QPS_PORT_W-1:0] intx_port,
+    input logic [           1:0] intx_wire,
+    input logic                  intx_assert,
+
+    // CONTAINED of each downstream port
+    input logic [NPORTS-1:0] contained,
+
+    // Error reporting enables of each bridge for the containment unit
+    output logic [NPORTS-1:0][4:0] report_enable
+);
+
+  localparam int unsigned QUEUE_DEPTH = QPS_NP_SLOTS_MAX;
+  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  typedef struct packed {
+    cfg_req_t   req;
+    logic [7:0] bus;
+  } queued_t;
+
+  typedef enum logic [1:0] {
+    S_IDLE,
+    S_ACCESS,
+    S_REMOTE,
+    S_REPLY
+  } state_e;
+
+  // Registers kept by the containment unit
+  function automatic logic remote_register(logic [9:0] reg_dw);
+    return (reg_dw >= 10'h042 && reg_dw <= 10'h04d) || reg_dw == 10'h055
+        || (reg_dw >= 10'h058 && reg_dw <= 10'h061);
+  endfunction
+
+  state_e state;
+  queued_t push_data;
+  queued_t head;
+  cfg_req_t current;
+  logic [7:0] current_bus;
+  logic queue_empty;
+  logic queue_full;
+  logic [COUNT_W-1:0] queue_count;
+  logic pop;
+  logic [COUNT_W-1:0] discard;
+  logic [31:0] reply_data;
+  logic hot_reset;
+
+  logic [31:0] bridge_rdata[NPORTS];
+  logic [NPORTS-1:0] bridge_write;
+  qps_bridge_snap_t bridge_fields[NPORTS];
+  logic [NPORTS-1:0] bridge_secondary_reset;
+  logic [NPORTS-1:0] bridge_link_disable;
+  logic [NPORTS-1:0] own_interrupt;
+  logic [NPORTS-1:0] msi_event;
+  logic [63:0] msi_address[NPORTS];
+  logic [15:0] msi_data[NPORTS];
+  logic [NPORTS-1:0] bus_master;
+
+  // The upstream link going down is a hot reset of every bridge
+  assign hot_reset = !link_up[0];
+
+  // Queue requests waiting for service
+  assign push_data = '{req: cfg_req, bus: cfg_bus};
+
+  qps_fifo #(
+      .data_t(queued_t),
+      .DEPTH (QUEUE_DEPTH)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(cfg_req.valid),
+      .push_data(push_data),
+      .pop(pop),
+      .head(head),
+      .empty(queue_empty),
+      .full(queue_full),
+      .count(queue_count)
+  );
+
+  // A hot reset discards every queued request without a completion, including those still
+  // queued when the link is back up
+  assign pop = !queue_empty && (hot_reset || discard != '0 || state == S_IDLE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) discard <= '0;
+    else if (hot_reset) discard <= queue_count + COUNT_W'(cfg_req.valid) - COUNT_W'(pop);
+    else if (pop && discard != '0) discard <= discard - 1'b1;
+  end
+
+  // Bridges
+  for (genvar b = 0; b < NPORTS; b++) begin : g_bridge
+    assign bridge_write[b] = state == S_ACCESS && current.write && 32'(current.bridge) == b;
+    assign bus_master[b]   = bridge_fields[b].bus_master;
+
+    qps_config_bridge #(
+        .CFG (CFG),
+        .PORT(b)
+    ) u_bridge (
+        .clk(clk),
+        .rst_n(rst_n),
+        .clear(hot_reset),
+        .write(bridge_write[b]),
+        .reg_dw(current.reg_dw),
+        .byte_enable(current.byte_enable),
+        .wdata(current.data),
+        .rdata(bridge_rdata[b]),
+        .link_up(link_up[b]),
+        .link_speed(link_speed[b]),
+        .link_width(link_width[b]),
+        .contained(contained[b]),
+        .status_event(status_event[b]),
+        .fields(bridge_fields[b]),
+        .secondary_reset(bridge_secondary_reset[b]),
+        .link_disable(bridge_link_disable[b]),
+        .own_interrupt(own_interrupt[b]),
+        .msi_event(msi_event[b]),
+        .msi_address(msi_address[b]),
+        .msi_data(msi_data[b]),
+        .report_enable(report_enable[b])
+    );
+  end
+
+  // Serve one access at a time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= S_IDLE;
+      current <= '0;
+      current_bus <= '0;
+      reply_data <= '0;
+      reg_req <= '0;
+      gen_req <= '0;
+    end else if (hot_reset) begin
+      state   <= S_IDLE;
+      reg_req <= '0;
+      gen_req <= '0;
+    end else begin
+      reg_req <= '0;
+
+      unique case (state)
+        S_IDLE: begin
+          if (!queue_empty && discard == '0) begin
+            current <= head.req;
+            current_bus <= head.bus;
+            state <= S_ACCESS;
+            if (remote_register(head.req.reg_dw)) begin
+              reg_req.valid <= 1'b1;
+              reg_req.write <= head.req.write;
+              reg_req.port <= head.req.bridge;
+              reg_req.reg_dw <= head.req.reg_dw;
+              reg_req.byte_enable <= head.req.byte_enable;
+              reg_req.data <= head.req.data;
+            end
+          end
+        end
+
+        S_ACCESS: begin
+          reply_data <= '0;
+          for (int unsigned b = 0; b < NPORTS; b++) begin
+            if (32'(current.bridge) == b) reply_data <= bridge_rdata[b];
+          end
+          state <= remote_register(current.reg_dw) ? S_REMOTE : S_REPLY;
+        end
+
+        S_REMOTE: begin
+          reply_data <= reg_rdata;
+          state <= S_REPLY;
+        end
+
+        default: begin
+          if (!gen_req.valid) begin
+            gen_req.valid <= 1'b1;
+            gen_req.src <= current.src;
+            gen_req.entry <= current.entry;
+            gen_req.status <= QPS_CPL_SC;
+            gen_req.with_data <= !current.write;
+            gen_req.data <= current.write ? '0 : reply_data;
+            gen_req.passes_posted <= current.write;
+          end else if (gen_req_ready) begin
+            gen_req <= '0;
+            state   <= S_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Capture the bus number of every write a bridge completes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bridge_bus <= '0;
+    end else if (hot_reset) begin
+      bridge_bus <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NPORTS; b++) begin
+        if (bridge_write[b]) bridge_bus[b] <= current_bus;
+      end
+    end
+  end
+
+  // Copy the routing fields one cycle behind the registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap <= '0;
+      secondary_reset <= '0;
+      link_disable <= '0;
+    end else begin
+      snap <= '0;
+      for (int unsigned b = 0; b < NPORTS; b++) snap[b] <= bridge_fields[b];
+      for (int unsigned b = 0; b < NPORTS; b++) begin
+        secondary_reset[b] <= bridge_secondary_reset[b] || (b != 0 && bridge_secondary_reset[0]);
+      end
+      link_disable <= bridge_link_disable;
+    end
+  end
+
+  // Interrupt messages
+  qps_config_interrupt #(
+      .CFG(CFG),
+      .msg_req_t(msg_req_t)
+  ) u_interrupt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(hot_reset),
+      .intx_valid(intx_valid),
+      .intx_port(intx_port),
+      .intx_wire(intx_wire),
+      .intx_assert(intx_assert),
+      .port_open(port_open),
+      .own_interrupt(own_interrupt),
+      .msi_event(msi_event),
+      .msi_address(msi_address),
+      .msi_data(msi_data),
+      .bus_master(bus_master),
+      .msg_req(msg_req),
+      .msg_req_ready(msg_req_ready)
+  );
+
+  // The queue stands for the valid flag of a request
+  logic unused_valid;
+  assign unused_valid = current.valid;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_req.valid |-> !queue_full || pop)
+  else $error("qps_config: request queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_req.valid |-> 32'(cfg_req.bridge) < NPORTS)
+  else $error("qps_config: request for a bridge that does not exist");
+  assert property (@(posedge clk) disable iff (!rst_n || hot_reset)
+    gen_req.valid && !gen_req_ready |=> hot_reset || (gen_req.valid && $stable(
+      gen_req
+  )))
+  else $error("qps_config: completion request changed before it was taken");
+  assert property (@(posedge clk) disable iff (!rst_n) gen_req.valid |-> state == S_REPLY)
+  else $error("qps_config: completion request outside the reply state");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reg_req.valid |=> state == S_REMOTE || hot_reset)
+  else $error("qps_config: register read data not collected");
+  assert property (@(posedge clk) disable iff (!rst_n) discard <= queue_count)
+  else $error("qps_config: more requests to discard than queued");
+`endif
+
+endmodule
