@@ -1,0 +1,780 @@
+// Containment testbench for one build
+
+module qps_tb_contain_env
+  import qps_pkg::*;
+#(
+    parameter qps_cfg_t CFG = QPS_CFG_STORAGE,
+    parameter string NAME = "storage",
+    parameter int unsigned CYCLES = 40000
+) (
+    input  logic        clk,
+    input  int unsigned seed,
+    output logic        done,
+    output int unsigned passed,
+    output int unsigned failed
+);
+
+  localparam int unsigned NPORTS = qps_num_ports(CFG);
+  localparam int unsigned RECORDS = 2 * NPORTS;
+  localparam int unsigned KINDS = 8;
+  localparam int unsigned DEPTH = CFG.log_depth;
+  localparam int unsigned MAX_ERRORS = 30;
+  localparam int unsigned SWITCH_RESET_CYCLES = 8;
+  localparam int unsigned REOPEN_BOUND = 6;
+  localparam int unsigned MSG_BOUND = 400;
+
+  // Register dword indices from the register map
+  localparam logic [9:0] R_CTN_CTL = 10'h108 >> 2;
+  localparam logic [9:0] R_CTN_STS = 10'h10C >> 2;
+  localparam logic [9:0] R_ERR_STS = 10'h110 >> 2;
+  localparam logic [9:0] R_ERR_MASK = 10'h114 >> 2;
+  localparam logic [9:0] R_ERR_SEV = 10'h118 >> 2;
+  localparam logic [9:0] R_LOG_CTL = 10'h11C >> 2;
+  localparam logic [9:0] R_LOG_INFO = 10'h120 >> 2;
+  localparam logic [9:0] R_LOG_HDR0 = 10'h124 >> 2;
+  localparam logic [9:0] R_FULL_DROPS = 10'h134 >> 2;
+  localparam logic [9:0] R_REASON0 = 10'h160 >> 2;
+
+  typedef struct {
+    qps_reason_e reason;
+    int unsigned source;
+    logic [31:0] dw[4];
+  } entry_t;
+
+  // Reference state of one bridge
+  typedef struct {
+    logic [31:0] ctl;
+    bit          contained;
+    logic [4:0]  trigger;
+    logic [7:0]  status;
+    logic [7:0]  mask;
+    logic [15:0] severity;
+    entry_t      fifo[$];
+    logic [31:0] full_drops;
+    logic [31:0] counts[QPS_REASONS];
+    bit          link_q;
+    bit          clean;
+    bit          stalled_q;
+    bit          surprise_q;
+    bit          stall_q;
+    bit          pending[KINDS];
+    int unsigned pending_since[KINDS];
+  } bridge_t;
+
+  logic rst_n;
+  qps_log_rec_t ingress_log[NPORTS];
+  qps_log_rec_t egress_log[NPORTS];
+  qps_reg_req_t reg_req;
+  logic [31:0] reg_rdata;
+  logic [NPORTS-1:0] link_up;
+  logic [NPORTS-1:0] secondary_reset;
+  logic [NPORTS-1:0] link_disable_req;
+  logic [NPORTS-1:0] ingress_quiescent;
+  logic [NPORTS-1:0] egress_drained;
+  logic [NPORTS-1:0] egress_stalled;
+  logic [NPORTS-1:0] port_open;
+  logic [NPORTS-1:0] contain_drop;
+  logic [NPORTS-1:0] fc_enable;
+  logic [NPORTS-1:0] link_disable;
+  logic [NPORTS-1:0] hot_reset;
+  qps_msg_req_t msg_req;
+  logic msg_req_ready;
+  logic [NPORTS-1:0][4:0] report_enable;
+  logic [NPORTS-1:0][7:0] error_set;
+  logic [NPORTS-1:0][3:0] error_detected;
+  logic [NPORTS-1:0] system_error_sent;
+  logic [NPORTS-1:0] cpl_ca;
+  logic [NPORTS-1:0] poison_drop;
+  logic [NPORTS-1:0] contain_irq;
+  logic [NPORTS-1:0] contain_irq_set;
+  logic switch_reset;
+
+  // Inputs as the design sees them, changed just after each rising edge
+  logic rst_n_q;
+  logic dut_rst_n;
+  qps_log_rec_t ingress_log_q[NPORTS];
+  qps_log_rec_t egress_log_q[NPORTS];
+  qps_reg_req_t reg_req_q;
+  logic [NPORTS-1:0] link_up_q;
+  logic [NPORTS-1:0] secondary_reset_q;
+  logic [NPORTS-1:0] link_disable_req_q;
+  logic [NPORTS-1:0] ingress_quiescent_q;
+  logic [NPORTS-1:0] egress_drained_q;
+  logic [NPORTS-1:0] egress_stalled_q;
+  logic msg_req_ready_q;
+  logic [NPORTS-1:0][4:0] report_enable_q;
+  logic [NPORTS-1:0][7:0] error_set_q;
+
+  always @(posedge clk) begin
+    #1;
+    rst_n_q = rst_n;
+    ingress_log_q = ingress_log;
+    egress_log_q = egress_log;
+    reg_req_q = reg_req;
+    link_up_q = link_up;
+    secondary_reset_q = secondary_reset;
+    link_disable_req_q = link_disable_req;
+    ingress_quiescent_q = ingress_quiescent;
+    egress_drained_q = egress_drained;
+    egress_stalled_q = egress_stalled;
+    msg_req_ready_q = msg_req_ready;
+    report_enable_q = report_enable;
+    error_set_q = error_set;
+  end
+
+  // Assert reset at once, release it at a rising edge
+  assign dut_rst_n = rst_n && rst_n_q;
+
+  qps_contain #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(dut_rst_n),
+      .ingress_log(ingress_log_q),
+      .egress_log(egress_log_q),
+      .reg_req(reg_req_q),
+      .reg_rdata(reg_rdata),
+      .link_up(link_up_q),
+      .secondary_reset(secondary_reset_q),
+      .link_disable_req(link_disable_req_q),
+      .ingress_quiescent(ingress_quiescent_q),
+      .egress_drained(egress_drained_q),
+      .egress_stalled(egress_stalled_q),
+      .port_open(port_open),
+      .contain_drop(contain_drop),
+      .fc_enable(fc_enable),
+      .link_disable(link_disable),
+      .hot_reset(hot_reset),
+      .msg_req(msg_req),
+      .msg_req_ready(msg_req_ready_q),
+      .report_enable(report_enable_q),
+      .error_set(error_set_q),
+      .error_detected(error_detected),
+      .system_error_sent(system_error_sent),
+      .cpl_ca(cpl_ca),
+      .poison_drop(poison_drop),
+      .contain_irq(contain_irq),
+      .contain_irq_set(contain_irq_set),
+      .switch_reset(switch_reset)
+  );
+
+  // Testbench state
+  bridge_t                        bridges        [ NPORTS];
+  int unsigned                    cycle;
+  logic         [      31:0]      expected_rdata;
+  bit                             rdata_known;
+  logic         [      31:0]      rdata_mask;
+  int unsigned                    switch_count;
+  bit                             upstream_hold;
+  int unsigned                    steady         [ NPORTS];
+  int unsigned                    drain_left     [ NPORTS];
+  int unsigned                    link_delay     [ NPORTS];
+  bit                             held_valid     [RECORDS];
+  int unsigned                    held_port      [RECORDS];
+  qps_log_rec_t                   held_rec       [RECORDS];
+  logic         [NPORTS-1:0][7:0] held_error_set;
+  bit                             prev_msg_valid;
+  bit                             prev_msg_taken;
+  bit                             prev_fc_enable [ NPORTS];
+  int unsigned                    containments;
+  int unsigned                    releases;
+  int unsigned                    surprises;
+  int unsigned                    messages;
+  int unsigned                    log_reads;
+  int unsigned                    full_seen;
+  int unsigned                    recent_records [ NPORTS];
+  bit                             prev_link0;
+  bit                             pulse          [ NPORTS];
+  bit                             link_fell      [ NPORTS];
+  logic         [      15:0]      severity_before[ NPORTS];
+  int unsigned                    newly_cycle    [ NPORTS] [KINDS];
+
+  task automatic check(bit condition, string text);
+    if (condition) passed++;
+    else begin
+      failed++;
+      if (failed <= MAX_ERRORS) $display("[%s %0d] ERROR: %s", NAME, cycle, text);
+    end
+  endtask
+
+  function automatic logic [31:0] spec_dw(logic [127:0] hdr, int unsigned i);
+    return {hdr[32*i+:8], hdr[32*i+8+:8], hdr[32*i+16+:8], hdr[32*i+24+:8]};
+  endfunction
+
+  function automatic int unsigned kind_of(qps_reason_e reason);
+    case (reason)
+      QPS_RSN_MALFORMED, QPS_RSN_TRUNCATED: return 0;
+      QPS_RSN_OVERFLOW: return 1;
+      QPS_RSN_UNSUPPORTED: return 2;
+      QPS_RSN_UNEXPECTED_CPL: return 3;
+      QPS_RSN_ACCESS: return 4;
+      QPS_RSN_POISONED: return 5;
+      default: return KINDS;
+    endcase
+  endfunction
+
+  function automatic bit kind_allowed(int unsigned port, int unsigned kind);
+    logic [1:0] sev = bridges[port].severity[2*kind+:2];
+    logic [4:0] enable = report_enable_q[port];
+    bit result;
+    if (sev == 0) result = enable[0];
+    else if (sev == 1) result = enable[1] || enable[4];
+    else result = enable[2] || enable[4];
+    if (kind == 2) result = result && enable[3];
+    return result;
+  endfunction
+
+  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] be,
+                                        logic [31:0] writable);
+    logic [31:0] bytes = {{8{be[3]}}, {8{be[2]}}, {8{be[1]}}, {8{be[0]}}} & writable;
+    return (old & ~bytes) | (data & bytes);
+  endfunction
+
+  function automatic int unsigned log_port_of(int unsigned producer);
+    if (producer >= NPORTS && held_rec[producer].reason == QPS_RSN_PORT_CLOSED)
+      return producer - NPORTS;
+    return held_rec[producer].port;
+  endfunction
+
+  // Register value as the model holds it
+  function automatic logic [31:0] model_read(int unsigned port, logic [9:0] dw,
+                                             output logic [31:0] compare_mask);
+    bridge_t b = bridges[port];
+    logic [31:0] value = '0;
+    compare_mask = '1;
+    if (dw == R_CTN_CTL) value = b.ctl;
+    else if (dw == R_CTN_STS) begin
+      if (port != 0) begin
+        value[0] = b.contained;
+        value[5:1] = b.trigger;
+        value[8] = !port_open[port];
+        compare_mask[9] = 1'b0;
+      end
+    end else if (dw == R_ERR_STS) value[7:0] = b.status;
+    else if (dw == R_ERR_MASK) value[7:0] = b.mask;
+    else if (dw == R_ERR_SEV) value[15:0] = b.severity;
+    else if (dw == R_LOG_CTL) value[2:0] = 3'(b.fifo.size());
+    else if (dw == R_LOG_INFO) begin
+      if (b.fifo.size() > 0) begin
+        value[0] = 1'b1;
+        value[7:4] = b.fifo[0].reason;
+        value[10:8] = 3'(b.fifo[0].source);
+      end
+    end else if (dw >= R_LOG_HDR0 && dw < R_LOG_HDR0 + 4) begin
+      if (b.fifo.size() > 0) value = b.fifo[0].dw[dw-R_LOG_HDR0];
+    end else if (dw == R_FULL_DROPS) value = b.full_drops;
+    else if (dw >= R_REASON0 && dw < R_REASON0 + QPS_REASONS) value = b.counts[dw-R_REASON0];
+    return value;
+  endfunction
+
+  task automatic reset_model();
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      bridges[p].ctl = (p == 0) ? 32'h0 : 32'h0000_021F;
+      bridges[p].contained = 1'b0;
+      bridges[p].trigger = '0;
+      bridges[p].status = '0;
+      bridges[p].mask = '0;
+      bridges[p].severity = 16'h651A;
+      bridges[p].fifo.delete();
+      bridges[p].full_drops = '0;
+      for (int unsigned r = 0; r < QPS_REASONS; r++) bridges[p].counts[r] = '0;
+      bridges[p].link_q = 1'b0;
+      bridges[p].clean = 1'b0;
+      bridges[p].stalled_q = 1'b0;
+      bridges[p].surprise_q = 1'b0;
+      bridges[p].stall_q = 1'b0;
+      for (int unsigned k = 0; k < KINDS; k++) bridges[p].pending[k] = 1'b0;
+      steady[p] = 0;
+      prev_fc_enable[p] = 1'b0;
+      recent_records[p] = 0;
+    end
+    for (int unsigned i = 0; i < RECORDS; i++) held_valid[i] = 1'b0;
+    held_error_set = '0;
+    switch_count = 0;
+    upstream_hold = 1'b0;
+    rdata_known = 1'b0;
+    prev_msg_valid = 1'b0;
+    prev_msg_taken = 1'b0;
+  endtask
+
+  task automatic clear_inputs();
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      ingress_log[p] <= '0;
+      egress_log[p]  <= '0;
+      drain_left[p] = 0;
+      link_delay[p] = 0;
+      pulse[p] = 1'b0;
+    end
+    reg_req <= '0;
+    link_up <= '0;
+    secondary_reset <= '0;
+    link_disable_req <= '0;
+    ingress_quiescent <= '1;
+    egress_drained <= '1;
+    egress_stalled <= '0;
+    msg_req_ready <= 1'b1;
+    error_set <= '0;
+    for (int unsigned p = 0; p < NPORTS; p++) report_enable[p] <= 5'($urandom);
+  endtask
+
+  // Compare the outputs of this cycle with the model
+  task automatic check_outputs();
+    check(!rdata_known || ((reg_rdata ^ expected_rdata) & rdata_mask) == 0, $sformatf(
+          "register read %h, expected %h", reg_rdata, expected_rdata));
+    check(switch_reset == (switch_count != 0), "switch_reset");
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      bit down = p != 0;
+      bridge_t b = bridges[p];
+      check(contain_drop[p] == b.contained, $sformatf("contain_drop of port %0d", p));
+      check(!b.contained || (link_disable[p] && !fc_enable[p] && !port_open[p]), $sformatf(
+            "contained port %0d not held off", p));
+      check(!port_open[p] || (b.link_q && fc_enable[p] && !switch_reset), $sformatf(
+            "port %0d open without its link", p));
+      check(
+          hot_reset[p] == (down && (secondary_reset_q[p] || upstream_hold || secondary_reset_q[0])),
+          $sformatf("hot_reset of port %0d", p));
+      check(!fc_enable[p] || b.contained || link_disable[p] == (down && link_disable_req_q[p]),
+            $sformatf("link_disable of open port %0d", p));
+      check(!down ? !link_disable[p] && !contain_drop[p] : 1'b1, "upstream link controls");
+      check(
+          cpl_ca[p] == b.ctl[9] && poison_drop[p] == (b.ctl[1] && b.ctl[8]) &&
+            contain_irq[p] == (b.contained && b.ctl[10]),
+          $sformatf("containment settings of port %0d", p));
+
+      // Reopen only after the port holds nothing, and soon after that
+      if (fc_enable[p] && !prev_fc_enable[p])
+        check(steady[p] >= 1, $sformatf("port %0d reopened while holding TLPs", p));
+      if (steady[p] >= REOPEN_BOUND && !b.contained && !switch_reset)
+        check(fc_enable[p], $sformatf("port %0d did not reopen", p));
+      check(!fc_enable[p] || !switch_reset, "credits enabled in a switch reset");
+    end
+  endtask
+
+  // Advance the model by the inputs of this cycle
+  task automatic step_model();
+    bit write;
+    bit reading;
+    int unsigned rport;
+    bit [NPORTS-1:0] event_poison;
+    bit [NPORTS-1:0] event_overflow;
+    bit [NPORTS-1:0] event_malformed;
+
+    write   = reg_req_q.valid && reg_req_q.write;
+    reading = reg_req_q.valid && !reg_req_q.write;
+    rport   = reg_req_q.port;
+
+    // Read data for the next cycle comes from the state before this cycle's update
+    for (int unsigned p = 0; p < NPORTS; p++) severity_before[p] = bridges[p].severity;
+    rdata_known = 1'b1;
+    rdata_mask = '1;
+    expected_rdata = '0;
+    if (reading && rport < NPORTS) expected_rdata = model_read(rport, reg_req_q.reg_dw, rdata_mask);
+
+    // Decode triggers from this cycle's records
+    event_poison = '0;
+    event_overflow = '0;
+    event_malformed = '0;
+    for (int unsigned i = 0; i < RECORDS; i++) begin
+      qps_log_rec_t rec = (i < NPORTS) ? ingress_log_q[i] : egress_log_q[i-NPORTS];
+      int unsigned  log_port = rec.port;
+      if (i >= NPORTS && rec.reason == QPS_RSN_PORT_CLOSED) log_port = i - NPORTS;
+      if (rec.valid && log_port < NPORTS && log_port != 0) begin
+        if (rec.reason == QPS_RSN_POISONED && rec.hdr[7:5] inside {3'b010, 3'b011} &&
+            rec.hdr[4:0] == 5'b00000)
+          event_poison[log_port] = 1'b1;
+        if (rec.reason == QPS_RSN_OVERFLOW) event_overflow[log_port] = 1'b1;
+        if (rec.reason inside {QPS_RSN_MALFORMED, QPS_RSN_TRUNCATED})
+          event_malformed[log_port] = 1'b1;
+      end
+    end
+
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      bit down = p != 0;
+      bridge_t b = bridges[p];
+      bit link = link_up_q[p];
+      bit rise = link && !b.link_q;
+      bit fall = !link && b.link_q;
+      bit quiet = fc_enable[p] && !link_disable[p] && !hot_reset[p] && !link_disable_req_q[p] &&
+          !secondary_reset_q[p];
+      bit surprise = down && fall && b.clean && quiet;
+      bit stall_rise = down && egress_stalled_q[p] && !b.stalled_q;
+      bit port_write = write && rport == p;
+      logic [4:0] triggers = '0;
+      bit release_port;
+      bit latch;
+      logic [7:0] kind_set;
+      logic [7:0] cleared;
+      logic [7:0] newly;
+      bit pop;
+      bit clear;
+      int unsigned added;
+
+      // Containment
+      if (down && switch_count == 0) begin
+        triggers[0] = surprise && b.ctl[0];
+        triggers[1] = event_poison[p] && b.ctl[1] && b.ctl[8];
+        triggers[2] = event_overflow[p] && b.ctl[2];
+        triggers[3] = event_malformed[p] && b.ctl[3];
+        triggers[4] = stall_rise && b.ctl[4];
+      end
+      release_port = port_write && reg_req_q.reg_dw == R_CTN_STS && reg_req_q.byte_enable[0] &&
+          reg_req_q.data[0] && b.contained;
+      latch = triggers != 0 && (!b.contained || release_port);
+      check(contain_irq_set[p] == (latch && b.ctl[10]), $sformatf("contain_irq_set of port %0d", p
+            ));
+      if (latch) containments++;
+      if (release_port) releases++;
+      if (surprise) surprises++;
+      if (switch_count != 0) begin
+        b.contained = 1'b0;
+        b.trigger   = '0;
+      end else if (latch) begin
+        b.contained = 1'b1;
+        b.trigger   = triggers;
+      end else if (release_port) begin
+        b.contained = 1'b0;
+        b.trigger   = '0;
+      end
+
+      // Link history for surprise detection
+      if (rise) b.clean = quiet;
+      else if (link) b.clean = b.clean && quiet;
+      else b.clean = 1'b0;
+      b.link_q = link;
+      b.stalled_q = egress_stalled_q[p];
+
+      // Error kinds from last cycle's records and link events
+      kind_set = held_error_set[p];
+      kind_set[6] = down && (kind_set[6] || b.surprise_q);
+      kind_set[7] = down && (kind_set[7] || b.stall_q);
+      for (int unsigned i = 0; i < RECORDS; i++)
+      if (held_valid[i] && held_port[i] == p && kind_of(held_rec[i].reason) < KINDS)
+        kind_set[kind_of(held_rec[i].reason)] = 1'b1;
+      cleared = b.status;
+      if (port_write && reg_req_q.reg_dw == R_ERR_STS && reg_req_q.byte_enable[0])
+        cleared = b.status & ~reg_req_q.data[7:0];
+      newly = kind_set & ~cleared;
+      for (int unsigned k = 0; k < KINDS; k++) begin
+        if (newly[k] && !b.mask[k] && kind_allowed(p, k)) begin
+          newly_cycle[p][k] = cycle;
+          if (!b.pending[k]) begin
+            b.pending[k] = 1'b1;
+            b.pending_since[k] = cycle;
+          end
+        end
+      end
+      begin
+        logic [3:0] detected = '0;
+        for (int unsigned k = 0; k < KINDS; k++) begin
+          if (kind_set[k]) begin
+            if (b.severity[2*k+:2] == 0) detected[0] = 1'b1;
+            else if (b.severity[2*k+:2] == 1) detected[1] = 1'b1;
+            else detected[2] = 1'b1;
+          end
+        end
+        detected[3] = kind_set[2];
+        check(error_detected[p] == detected, $sformatf("error_detected of port %0d", p));
+      end
+      b.status = cleared | kind_set;
+      b.surprise_q = surprise;
+      b.stall_q = stall_rise;
+
+      // Register writes
+      if (port_write && reg_req_q.reg_dw == R_CTN_CTL && down && switch_count == 0)
+        b.ctl = merge(b.ctl, reg_req_q.data, reg_req_q.byte_enable, 32'h0000_071F);
+      if (switch_count != 0) b.ctl = down ? 32'h0000_021F : 32'h0;
+      if (port_write && reg_req_q.reg_dw == R_ERR_MASK)
+        b.mask = 8'(merge(32'(b.mask), reg_req_q.data, reg_req_q.byte_enable, 32'hFF));
+      if (port_write && reg_req_q.reg_dw == R_ERR_SEV)
+        b.severity = 16'(merge(32'(b.severity), reg_req_q.data, reg_req_q.byte_enable, 32'hFFFF));
+
+      // Log FIFO and counters, POP first
+      pop = port_write && reg_req_q.reg_dw == R_LOG_CTL && reg_req_q.byte_enable[1] &&
+          reg_req_q.data[8];
+      clear = port_write && reg_req_q.reg_dw == R_LOG_CTL && reg_req_q.byte_enable[1] &&
+          reg_req_q.data[9];
+      if (pop && b.fifo.size() > 0) void'(b.fifo.pop_front());
+      if (clear) begin
+        b.full_drops = '0;
+        for (int unsigned r = 0; r < QPS_REASONS; r++) b.counts[r] = '0;
+      end
+      added = 0;
+      for (int unsigned i = 0; i < RECORDS; i++) begin
+        if (held_valid[i] && held_port[i] == p) begin
+          entry_t entry;
+          entry.reason = held_rec[i].reason;
+          entry.source = held_rec[i].port;
+          for (int unsigned d = 0; d < 4; d++) entry.dw[d] = spec_dw(held_rec[i].hdr, d);
+          if (!held_rec[i].hdr[5]) entry.dw[3] = '0;
+          if (b.fifo.size() < DEPTH) b.fifo.push_back(entry);
+          else begin
+            full_seen++;
+            if (b.full_drops != '1) b.full_drops++;
+          end
+          if (b.counts[held_rec[i].reason] != '1) b.counts[held_rec[i].reason]++;
+          added++;
+        end
+      end
+      bridges[p] = b;
+    end
+
+    // Hot reset of the switch
+    if (prev_link0 && !link_up_q[0]) switch_count = SWITCH_RESET_CYCLES;
+    else if (switch_count != 0) switch_count--;
+    if (prev_link0 && !link_up_q[0]) upstream_hold = 1'b1;
+    else if (link_up_q[0]) upstream_hold = 1'b0;
+    prev_link0 = link_up_q[0];
+
+    // Hold this cycle's records for the logs of the next cycle
+    for (int unsigned i = 0; i < RECORDS; i++) begin
+      held_rec[i]   = (i < NPORTS) ? ingress_log_q[i] : egress_log_q[i-NPORTS];
+      held_valid[i] = held_rec[i].valid;
+      held_port[i]  = log_port_of(i);
+    end
+    held_error_set = error_set_q;
+  endtask
+
+  // Check the error messages against the pending kinds
+  task automatic check_messages();
+    bit loaded = msg_req.valid && (!prev_msg_valid || prev_msg_taken);
+    if (loaded) begin
+      int unsigned p = msg_req.port;
+      bit found = 1'b0;
+      check(p < NPORTS, "message for a port that does not exist");
+      if (p < NPORTS) begin
+        // The load happened last cycle and saw the kinds pending before it
+        for (int unsigned k = 0; k < KINDS && !found; k++) begin
+          if (bridges[p].pending[k] && bridges[p].pending_since[k] + 2 <= cycle) begin
+            logic [1:0] sev = severity_before[p][2*k+:2];
+            qps_msg_kind_e kind = (sev == 0) ? QPS_MSG_ERR_COR :
+                (sev == 1) ? QPS_MSG_ERR_NONFATAL : QPS_MSG_ERR_FATAL;
+            check(msg_req.kind == kind, $sformatf(
+                  "message of port %0d kind %0d is %s", p, k, msg_req.kind.name()));
+            if (newly_cycle[p][k] == cycle - 1) bridges[p].pending_since[k] = cycle - 1;
+            else bridges[p].pending[k] = 1'b0;
+            found = 1'b1;
+          end
+        end
+      end
+      check(found, $sformatf("message %s from port %0d not due", msg_req.kind.name(), p));
+      messages++;
+    end
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      check(
+          system_error_sent[p] == (msg_req.valid && msg_req_ready_q && msg_req.port == p &&
+                                     msg_req.kind != QPS_MSG_ERR_COR),
+          "system_error_sent");
+      for (int unsigned k = 0; k < KINDS; k++)
+      if (bridges[p].pending[k])
+        check(cycle - bridges[p].pending_since[k] < MSG_BOUND, $sformatf(
+              "message of port %0d kind %0d never sent", p, k));
+    end
+    prev_msg_valid = msg_req.valid;
+    prev_msg_taken = msg_req.valid && msg_req_ready_q;
+  endtask
+
+  // Random stimulus for the next cycle
+  function automatic qps_log_rec_t random_record(int unsigned producer, bit calm);
+    qps_log_rec_t rec = '0;
+    int unsigned pick = $urandom_range(0, 99);
+    logic [7:0] b0;
+    rec.valid = 1'b1;
+    for (int unsigned i = 0; i < 4; i++) rec.hdr[32*i+:32] = $urandom;
+    b0 = 8'($urandom);
+    b0[7] = 1'b0;
+    if ($urandom_range(0, 1) != 0) b0 = ($urandom_range(0, 1) != 0) ? 8'h40 : 8'h60;
+    rec.hdr[7:0] = b0;
+    if (producer < NPORTS) begin
+      rec.port = QPS_PORT_W'(producer);
+      if (calm && pick < 8) pick = 50;
+      if (pick < 3) rec.reason = QPS_RSN_MALFORMED;
+      else if (pick < 5) rec.reason = QPS_RSN_OVERFLOW;
+      else if (pick < 8) rec.reason = QPS_RSN_TRUNCATED;
+      else if (pick < 30) rec.reason = QPS_RSN_POISONED;
+      else rec.reason = qps_reason_e'($urandom_range(2, 9));
+      if (calm && rec.reason inside {QPS_RSN_MALFORMED, QPS_RSN_OVERFLOW, QPS_RSN_TRUNCATED})
+        rec.reason = QPS_RSN_CONTAINED;
+    end else begin
+      if (pick < 60) begin
+        rec.reason = QPS_RSN_PORT_CLOSED;
+        rec.port = ($urandom_range(0, 5) == 0) ? 3'd7 : QPS_PORT_W'($urandom_range(0, NPORTS - 1));
+      end else begin
+        rec.reason = qps_reason_e'($urandom_range(2, 6));
+        if (rec.reason == QPS_RSN_PORT_CLOSED) rec.reason = QPS_RSN_ACCESS;
+        rec.port = QPS_PORT_W'($urandom_range(0, NPORTS - 1));
+      end
+    end
+    return rec;
+  endfunction
+
+  task automatic drive_next(bit calm);
+    qps_reg_req_t req = '0;
+    int unsigned  record_rate = calm ? 40 : 6;
+
+    // Records
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      ingress_log[p] <= ($urandom_range(0, record_rate) == 0) ? random_record(p, calm) : '0;
+      egress_log[p] <= ($urandom_range(0, record_rate) == 0) ? random_record(NPORTS + p, calm) : '0;
+      recent_records[p] = 0;
+    end
+    for (int unsigned i = 0; i < RECORDS; i++)
+      if (held_valid[i] && held_port[i] < NPORTS) recent_records[held_port[i]]++;
+
+    // Link models that follow the DLL contract
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      bit allowed = fc_enable[p] && !link_disable[p] && !hot_reset[p];
+      if (!link_up_q[p]) begin
+        if (allowed && $urandom_range(0, 6) == 0) link_up[p] <= 1'b1;
+      end else if (!allowed) begin
+        if (link_delay[p] == 0) link_delay[p] = $urandom_range(1, 4);
+        else if (--link_delay[p] == 0) link_up[p] <= 1'b0;
+      end else begin
+        link_delay[p] = 0;
+        if ($urandom_range(0, (p == 0) ? 9000 : 500) == 0) link_up[p] <= 1'b0;
+      end
+
+      // Ports drain for a while after they close
+      if (!port_open[p] && link_up_q[p] == 0 && drain_left[p] == 0 && $urandom_range(0, 3) == 0)
+        drain_left[p] = $urandom_range(0, 30);
+      if (drain_left[p] != 0) drain_left[p]--;
+      ingress_quiescent[p] <= drain_left[p] == 0 && $urandom_range(0, 9) != 0;
+      egress_drained[p] <= drain_left[p] == 0 && ($urandom_range(0, 9) != 0 || port_open[p]);
+      egress_stalled[p] <= port_open[p] && $urandom_range(0, calm ? 3000 : 600) == 0;
+
+      // Link controls change rarely
+      if ($urandom_range(0, 2000) == 0) secondary_reset[p] <= !secondary_reset_q[p];
+      else if (secondary_reset_q[p] && $urandom_range(0, 40) == 0) secondary_reset[p] <= 1'b0;
+      if (p != 0 && $urandom_range(0, 2000) == 0) link_disable_req[p] <= 1'b1;
+      else if (link_disable_req_q[p] && $urandom_range(0, 40) == 0) link_disable_req[p] <= 1'b0;
+
+      // Short control pulses that may leave the link up, so its next fall is no surprise
+      if (pulse[p]) begin
+        link_disable_req[p] <= 1'b0;
+        secondary_reset[p]  <= 1'b0;
+        pulse[p] = 1'b0;
+      end else if (p != 0 && link_up_q[p] && !link_disable_req_q[p] && !secondary_reset_q[p] &&
+                   $urandom_range(
+              0, 300
+          ) == 0) begin
+        if ($urandom_range(0, 1) != 0) link_disable_req[p] <= 1'b1;
+        else secondary_reset[p] <= 1'b1;
+        pulse[p] = 1'b1;
+      end
+      if ($urandom_range(0, 3000) == 0) report_enable[p] <= 5'($urandom);
+      error_set[p] <= ($urandom_range(0, 200) == 0) ? 8'(1 << $urandom_range(2, 4)) : 8'h0;
+    end
+    msg_req_ready <= $urandom_range(0, 2) != 0;
+
+    // Register accesses
+    if ($urandom_range(0, 2) == 0) begin
+      int unsigned pick = $urandom_range(0, 99);
+      req.valid = 1'b1;
+      req.port = QPS_PORT_W'($urandom_range(0, NPORTS - 1));
+      req.byte_enable = ($urandom_range(0, 3) == 0) ? 4'($urandom) : 4'hF;
+      req.write = $urandom_range(0, 2) == 0;
+      req.data = $urandom;
+      if (pick < 8) req.reg_dw = R_CTN_CTL;
+      else if (pick < 20) req.reg_dw = R_CTN_STS;
+      else if (pick < 30) req.reg_dw = R_ERR_STS;
+      else if (pick < 35) req.reg_dw = R_ERR_MASK;
+      else if (pick < 40) req.reg_dw = R_ERR_SEV;
+      else if (pick < 60) req.reg_dw = R_LOG_CTL;
+      else if (pick < 65) req.reg_dw = R_LOG_INFO;
+      else if (pick < 75) req.reg_dw = R_LOG_HDR0 + 10'($urandom_range(0, 3));
+      else if (pick < 80) req.reg_dw = R_FULL_DROPS;
+      else if (pick < 95) req.reg_dw = R_REASON0 + 10'($urandom_range(0, QPS_REASONS - 1));
+      else req.reg_dw = 10'($urandom_range(0, 1023));
+
+      // Keep most triggers enabled and release contained ports now and then
+      if (req.write && req.reg_dw == R_CTN_CTL) begin
+        req.data[4:0] = ($urandom_range(0, 3) == 0) ? 5'($urandom) : 5'h1F;
+        req.data[8]   = $urandom_range(0, 1);
+      end
+      if (req.write && req.reg_dw == R_CTN_STS) req.data[0] = $urandom_range(0, 3) == 0;
+      if (req.write && req.reg_dw == R_LOG_CTL) begin
+        req.data[8] = $urandom_range(0, 1);
+        req.data[9] = $urandom_range(0, 30) == 0;
+        if (req.data[9] && req.port < NPORTS && recent_records[req.port] != 0) req.data[9] = 1'b0;
+      end
+      if (req.write && req.reg_dw == R_ERR_SEV) req.data[15:0] = 16'($urandom);
+    end
+    reg_req <= req;
+  endtask
+
+  // Run the traffic
+  initial run();
+
+  task automatic run();
+    int unsigned phase_reset;
+    done = 1'b0;
+    @(negedge clk);
+    void'($urandom(seed * 2 + (NPORTS == 5 ? 0 : 1)));
+    done = 1'b0;
+    passed = 0;
+    failed = 0;
+    containments = 0;
+    releases = 0;
+    surprises = 0;
+    messages = 0;
+    full_seen = 0;
+    prev_link0 = 1'b0;
+    cycle = 0;
+    rst_n = 1'b0;
+    clear_inputs();
+    reset_model();
+    repeat (4) @(negedge clk);
+    rst_n <= 1'b1;
+    phase_reset = CYCLES / 2 + $urandom_range(0, 100);
+    $display("[%s] traffic for %0d cycles", NAME, CYCLES);
+
+    while (cycle < CYCLES + 2000) begin
+      @(negedge clk);
+      cycle++;
+
+      // Reset in the middle of traffic
+      if (cycle == phase_reset) begin
+        $display("[%s %0d] reset in mid-traffic", NAME, cycle);
+        rst_n <= 1'b0;
+        clear_inputs();
+        continue;
+      end
+      if (cycle > phase_reset && cycle < phase_reset + 3) continue;
+      if (cycle == phase_reset + 3) begin
+        reset_model();
+        prev_link0 = 1'b0;
+        rst_n <= 1'b1;
+        drive_next(1'b0);
+        continue;
+      end
+
+      check_outputs();
+      check_messages();
+      for (int unsigned p = 0; p < NPORTS; p++) link_fell[p] = !link_up_q[p] && bridges[p].link_q;
+      step_model();
+      for (int unsigned p = 0; p < NPORTS; p++) begin
+        if (ingress_quiescent_q[p] && egress_drained_q[p] && !bridges[p].contained) steady[p]++;
+        else steady[p] = 0;
+        if (link_fell[p]) steady[p] = 0;
+        if (switch_count != 0) steady[p] = 0;
+        prev_fc_enable[p] = fc_enable[p];
+      end
+      drive_next(cycle >= CYCLES);
+    end
+
+    for (int unsigned p = 0; p < NPORTS; p++)
+      for (int unsigned k = 0; k < KINDS; k++)
+        check(!bridges[p].pending[k], $sformatf("message of port %0d kind %0d still owed", p, k));
+    check(containments > 20 && releases > 5 && surprises > 0 && messages > 20 && full_seen > 0,
+          $sformatf(
+          "too little activity: %0d containments, %0d releases, %0d surprises, %0d messages",
+          containments,
+          releases,
+          surprises,
+          messages
+          ));
+    $display("[%s] %0d containments, %0d releases, %0d surprise link-downs, %0d messages", NAME,
+             containments, releases, surprises, messages);
+    done = 1'b1;
+  endtask
+
+endmodule

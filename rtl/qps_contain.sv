@@ -1,0 +1,337 @@
+// Containment and error logging
+
+module qps_contain
+  import qps_pkg::*;
+#(
+    parameter qps_cfg_t CFG = QPS_CFG_STORAGE,
+    parameter type log_rec_t = qps_log_rec_t,
+    parameter type reg_req_t = qps_reg_req_t,
+    parameter type msg_req_t = qps_msg_req_t,
+    localparam int unsigned NPORTS = qps_num_ports(CFG)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Drop and error records of every ingress and egress
+    input log_rec_t ingress_log[NPORTS],
+    input log_rec_t egress_log [NPORTS],
+
+    // Register access from the configuration unit
+    input  reg_req_t        reg_req,
+    output logic     [31:0] reg_rdata,
+
+    // Link state and controls
+    input logic [NPORTS-1:0] link_up,
+    input logic [NPORTS-1:0] secondary_reset,
+    input logic [NPORTS-1:0] link_disable_req,
+    input logic [NPORTS-1:0] ingress_quiescent,
+    input logic [NPORTS-1:0] egress_drained,
+    input logic [NPORTS-1:0] egress_stalled,
+
+    // Port state
+    output logic [NPORTS-1:0] port_open,
+    output logic [NPORTS-1:0] contain_drop,
+    output logic [NPORTS-1:0] fc_enable,
+    output logic [NPORTS-1:0] link_disable,
+    output logic [NPORTS-1:0] hot_reset,
+
+    // Error messages
+    output msg_req_t msg_req,
+    input  logic     msg_req_ready,
+
+    // Error reporting with the configuration unit
+    input  logic [NPORTS-1:0][4:0] report_enable,
+    input  logic [NPORTS-1:0][7:0] error_set,
+    output logic [NPORTS-1:0][3:0] error_detected,
+    output logic [NPORTS-1:0]      system_error_sent,
+
+    // Containment settings and events for the datapath and interrupts
+    output logic [NPORTS-1:0] cpl_ca,
+    output logic [NPORTS-1:0] poison_drop,
+    output logic [NPORTS-1:0] contain_irq,
+    output logic [NPORTS-1:0] contain_irq_set,
+
+    // Hot reset of the switch after an upstream link-down
+    output logic switch_reset
+);
+
+  localparam int unsigned RECORDS = 2 * NPORTS;
+  localparam int unsigned KINDS = 8;
+  localparam int unsigned KIND_W = $clog2(KINDS);
+  localparam int unsigned SWITCH_RESET_CYCLES = 8;
+  localparam int unsigned SWITCH_RESET_W = $clog2(SWITCH_RESET_CYCLES + 1);
+  localparam logic [4:0] TYPE_MEM = 5'b00000;
+
+  // One record as the logs see it
+  typedef struct packed {
+    logic                  valid;
+    logic [QPS_PORT_W-1:0] log_port;
+    logic [QPS_PORT_W-1:0] source;
+    qps_reason_e           reason;
+    logic [3:0][31:0]      dw;
+  } record_t;
+
+  record_t                                         raw                  [RECORDS];
+  logic          [       RECORDS-1:0]              held_valid;
+  record_t                                         held                 [RECORDS];
+  logic          [        NPORTS-1:0]              event_poison;
+  logic          [        NPORTS-1:0]              event_overflow;
+  logic          [        NPORTS-1:0]              event_malformed;
+  // Only the upstream link-down matters at this level
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [        NPORTS-1:0]              link_fall;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [              31:0]              port_value           [ NPORTS];
+  logic          [        NPORTS-1:0][  KINDS-1:0] msg_new;
+  logic          [        NPORTS-1:0][2*KINDS-1:0] severity;
+  logic          [        NPORTS-1:0][  KINDS-1:0] error_set_q;
+
+  // Messages
+  logic          [        NPORTS-1:0][  KINDS-1:0] pending;
+  logic          [        NPORTS-1:0][  KINDS-1:0] pending_clear;
+  logic          [        NPORTS-1:0]              port_pending;
+  logic          [        NPORTS-1:0]              port_grant;
+  logic                                            msg_load;
+  logic          [    QPS_PORT_W-1:0]              load_port;
+  logic          [        KIND_W-1:0]              load_kind;
+  logic          [               1:0]              load_severity;
+  logic                                            msg_valid;
+  qps_msg_kind_e                                   msg_kind;
+  logic          [    QPS_PORT_W-1:0]              msg_port;
+
+  // Switch reset
+  logic          [SWITCH_RESET_W-1:0]              switch_reset_count;
+  logic                                            upstream_hold;
+  logic                                            downstream_hot_reset;
+
+  // Route each record to its log
+  for (genvar p = 0; p < NPORTS; p++) begin : g_raw
+    always_comb begin
+      raw[p].valid = ingress_log[p].valid;
+      raw[p].log_port = ingress_log[p].port;
+      raw[p].source = ingress_log[p].port;
+      raw[p].reason = ingress_log[p].reason;
+      for (int unsigned d = 0; d < 4; d++) raw[p].dw[d] = qps_hdr_dw(ingress_log[p].hdr, d);
+      if (!qps_hdr_is_4dw(ingress_log[p].hdr)) raw[p].dw[3] = '0;
+
+      // A closed-port discard goes to the log of the closed egress
+      raw[NPORTS+p].valid = egress_log[p].valid;
+      raw[NPORTS+p].log_port = (egress_log[p].reason == QPS_RSN_PORT_CLOSED) ?
+          QPS_PORT_W'(p) : egress_log[p].port;
+      raw[NPORTS+p].source = egress_log[p].port;
+      raw[NPORTS+p].reason = egress_log[p].reason;
+      for (int unsigned d = 0; d < 4; d++) raw[NPORTS+p].dw[d] = qps_hdr_dw(egress_log[p].hdr, d);
+      if (!qps_hdr_is_4dw(egress_log[p].hdr)) raw[NPORTS+p].dw[3] = '0;
+    end
+  end
+
+  // Decode triggers straight from the records, so a port closes in the next cycle
+  always_comb begin
+    event_poison = '0;
+    event_overflow = '0;
+    event_malformed = '0;
+    for (int unsigned i = 0; i < RECORDS; i++) begin
+      for (int unsigned p = 1; p < NPORTS; p++) begin
+        if (raw[i].valid && raw[i].log_port == QPS_PORT_W'(p)) begin
+          if (raw[i].reason == QPS_RSN_POISONED && raw[i].dw[0][30] &&
+              raw[i].dw[0][28:24] == TYPE_MEM)
+            event_poison[p] = 1'b1;
+          if (raw[i].reason == QPS_RSN_OVERFLOW) event_overflow[p] = 1'b1;
+          if (raw[i].reason == QPS_RSN_MALFORMED || raw[i].reason == QPS_RSN_TRUNCATED)
+            event_malformed[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Register records for the logs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid  <= '0;
+      error_set_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < RECORDS; i++) held_valid[i] <= raw[i].valid;
+      error_set_q <= error_set;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < RECORDS; i++) begin
+      held[i] <= raw[i];
+    end
+  end
+
+  // Hot reset of the switch after an upstream link-down
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      switch_reset_count <= '0;
+      upstream_hold <= 1'b0;
+    end else begin
+      if (link_fall[0]) switch_reset_count <= SWITCH_RESET_W'(SWITCH_RESET_CYCLES);
+      else if (switch_reset_count != '0) switch_reset_count <= switch_reset_count - 1'b1;
+      if (link_fall[0]) upstream_hold <= 1'b1;
+      else if (link_up[0]) upstream_hold <= 1'b0;
+    end
+  end
+
+  assign switch_reset = switch_reset_count != '0;
+  assign downstream_hot_reset = upstream_hold || secondary_reset[0];
+
+  // Per-port state and logs
+  for (genvar p = 0; p < NPORTS; p++) begin : g_port
+    logic [RECORDS-1:0] rec_valid;
+    qps_reason_e rec_reason[RECORDS];
+    logic [QPS_PORT_W-1:0] rec_source[RECORDS];
+    logic [31:0] rec_dw[RECORDS][4];
+
+    always_comb begin
+      for (int unsigned i = 0; i < RECORDS; i++) begin
+        rec_valid[i]  = held_valid[i] && held[i].log_port == QPS_PORT_W'(unsigned'(p));
+        rec_reason[i] = held[i].reason;
+        rec_source[i] = held[i].source;
+        for (int unsigned d = 0; d < 4; d++) rec_dw[i][d] = held[i].dw[d];
+      end
+    end
+
+    qps_contain_port #(
+        .CFG(CFG),
+        .PORT(p),
+        .RECORDS(RECORDS)
+    ) u_port (
+        .clk(clk),
+        .rst_n(rst_n),
+        .switch_reset(switch_reset),
+        .rec_valid(rec_valid),
+        .rec_reason(rec_reason),
+        .rec_source(rec_source),
+        .rec_dw(rec_dw),
+        .error_set(error_set_q[p]),
+        .event_poison(event_poison[p]),
+        .event_overflow(event_overflow[p]),
+        .event_malformed(event_malformed[p]),
+        .link_up(link_up[p]),
+        .secondary_reset(secondary_reset[p]),
+        .link_disable_req(link_disable_req[p]),
+        .hot_reset_req(downstream_hot_reset),
+        .ingress_quiescent(ingress_quiescent[p]),
+        .egress_drained(egress_drained[p]),
+        .egress_stalled(egress_stalled[p]),
+        .report_enable(report_enable[p]),
+        .reg_write(reg_req.valid && reg_req.write && reg_req.port == QPS_PORT_W'(unsigned'(p))),
+        .reg_dw(reg_req.reg_dw),
+        .reg_byte_enable(reg_req.byte_enable),
+        .reg_data(reg_req.data),
+        .reg_value(port_value[p]),
+        .port_open(port_open[p]),
+        .contain_drop(contain_drop[p]),
+        .fc_enable(fc_enable[p]),
+        .link_disable(link_disable[p]),
+        .hot_reset(hot_reset[p]),
+        .link_fall(link_fall[p]),
+        .msg_new(msg_new[p]),
+        .severity(severity[p]),
+        .error_detected(error_detected[p]),
+        .cpl_ca(cpl_ca[p]),
+        .poison_drop(poison_drop[p]),
+        .contain_irq(contain_irq[p]),
+        .contain_irq_set(contain_irq_set[p])
+    );
+  end
+
+  // Return read data one cycle after the request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reg_rdata <= '0;
+    else begin
+      reg_rdata <= '0;
+      for (int unsigned p = 0; p < NPORTS; p++) begin
+        if (reg_req.valid && !reg_req.write && reg_req.port == QPS_PORT_W'(p))
+          reg_rdata <= port_value[p];
+      end
+    end
+  end
+
+  // Pick the next message, lowest kind first within a port
+  always_comb begin
+    for (int unsigned p = 0; p < NPORTS; p++) port_pending[p] = pending[p] != '0;
+  end
+
+  qps_rr_arb #(
+      .N(NPORTS)
+  ) u_msg_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(port_pending),
+      .advance(msg_load),
+      .grant(port_grant)
+  );
+
+  assign msg_load = !msg_valid && (port_pending != '0);
+
+  always_comb begin
+    load_port = '0;
+    load_kind = '0;
+    load_severity = '0;
+    pending_clear = '0;
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      if (port_grant[p]) begin
+        load_port = QPS_PORT_W'(p);
+        for (int unsigned k = KINDS; k > 0; k--) begin
+          if (pending[p][k-1]) load_kind = KIND_W'(k - 1);
+        end
+        load_severity = severity[p][2*load_kind+:2];
+        if (msg_load) pending_clear[p][load_kind] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending   <= '0;
+      msg_valid <= 1'b0;
+      msg_kind  <= QPS_MSG_ERR_COR;
+      msg_port  <= '0;
+    end else begin
+      pending <= (pending & ~pending_clear) | msg_new;
+      if (msg_load) begin
+        msg_valid <= 1'b1;
+        msg_port  <= load_port;
+        case (load_severity)
+          2'd0: msg_kind <= QPS_MSG_ERR_COR;
+          2'd1: msg_kind <= QPS_MSG_ERR_NONFATAL;
+          default: msg_kind <= QPS_MSG_ERR_FATAL;
+        endcase
+      end else if (msg_req_ready) begin
+        msg_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    msg_req = '0;
+    msg_req.valid = msg_valid;
+    msg_req.kind = msg_kind;
+    msg_req.port = msg_port;
+    system_error_sent = '0;
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      if (msg_valid && msg_req_ready && msg_kind != QPS_MSG_ERR_COR && msg_port == QPS_PORT_W'(p))
+        system_error_sent[p] = 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_req.valid && !msg_req_ready |=> msg_req.valid && $stable(
+      msg_kind
+  ) && $stable(
+      msg_port
+  ))
+  else $error("qps_contain: message changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !contain_drop[0] && !link_disable[0])
+  else $error("qps_contain: upstream port contained or disabled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) switch_reset |-> fc_enable == '0)
+  else $error("qps_contain: credits enabled during a switch reset");
+`endif
+
+endmodule
