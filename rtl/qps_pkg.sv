@@ -357,6 +357,7 @@ package qps_pkg;
     logic [9:0]             reg_dw;
     logic [3:0]             byte_enable;
     logic [31:0]            data;
+    logic [7:0]             bus;
   } qps_cfg_req_t;
 
   // Register bus from the configuration unit to the containment unit
