@@ -1,0 +1,480 @@
+// Ingress header store
+
+module qps_ingress_store
+  import qps_pkg::*;
+#(
+    parameter qps_cfg_t CFG = QPS_CFG_STORAGE,
+    parameter int unsigned PORT = 0,
+    parameter type hdr_rd_req_t = qps_hdr_rd_req_t,
+    parameter type hdr_rd_rsp_t = qps_hdr_rd_rsp_t,
+    parameter type release_t = qps_release_t,
+    parameter type line_ref_t = qps_line_ref_t,
+    localparam int unsigned NPORTS = qps_num_ports(CFG),
+    localparam int unsigned NSRC = NPORTS + 1,
+    localparam int unsigned NENT = qps_port_entries(CFG, PORT),
+    localparam int unsigned READER_W = 3,
+    localparam int unsigned RET_HDR_W = 2,
+    localparam int unsigned RET_DATA_W = 11
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Entry allocation
+    input  qps_class_e                   alloc_cls,
+    input  logic                         alloc_take,
+    input  logic       [QPS_DCRED_W-1:0] alloc_credits,
+    input  logic                         alloc_converted,
+    output logic                         alloc_ok,
+    output logic       [QPS_ENTRY_W-1:0] alloc_entry,
+
+    // Header RAM write
+    input logic                             hdr_wr_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Entry numbers are 7 bits, and a 46-entry store uses 6 of them.
+    input logic           [QPS_ENTRY_W-1:0] hdr_wr_entry,
+    // verilator lint_on UNUSEDSIGNAL
+    input qps_hdr_entry_t                   hdr_wr_data,
+
+    // Readers of an entry, set at enqueue or at the tail
+    input logic                   readers_set,
+    input logic [QPS_ENTRY_W-1:0] readers_entry,
+    input logic [   READER_W-1:0] readers_count,
+
+    // Tail record
+    input logic                              tail_valid,
+    input logic            [QPS_ENTRY_W-1:0] tail_entry,
+    input qps_line_entry_t                   tail_data,
+
+    // Take-back in progress and its result
+    input logic                   takeback_hold,
+    input logic [QPS_ENTRY_W-1:0] takeback_entry,
+    input logic [   READER_W-1:0] takeback_taken,
+
+    // Read port and releases
+    input  hdr_rd_req_t hdr_rd_req[NSRC],
+    output logic        hdr_rd_gnt[NSRC],
+    output hdr_rd_rsp_t hdr_rd_rsp,
+    input  release_t    release_in[NSRC],
+
+    // Disposal
+    output line_ref_t                                    line_free,
+    output logic      [ QPS_CLASSES-1:0][ RET_HDR_W-1:0] return_hdr,
+    output logic      [ QPS_CLASSES-1:0][RET_DATA_W-1:0] return_data,
+    output logic                                         closed_valid,
+    output logic      [QPS_HDR_BITS-1:0]                 closed_hdr,
+    input  logic                                         closed_ready,
+
+    // Status
+    output logic                                    empty,
+    output logic [QPS_CLASSES-1:0][QPS_ENTRY_W-1:0] entries_in_use
+);
+
+  localparam int unsigned ARB_N = NSRC + 1;
+  localparam int unsigned DISPOSER = NSRC;
+  localparam int unsigned ADDR_W = $clog2(NENT);
+  localparam int unsigned HDR_ENTRY_BITS = $bits(qps_hdr_entry_t);
+  localparam int unsigned LINE_ENTRY_BITS = $bits(qps_line_entry_t);
+
+  function automatic int unsigned class_base(int unsigned cls);
+    return qps_class_base(CFG, PORT, cls);
+  endfunction
+
+  function automatic int unsigned class_entries(int unsigned cls);
+    return qps_class_entries(CFG, PORT, cls);
+  endfunction
+
+  function automatic qps_class_e entry_class(logic [QPS_ENTRY_W-1:0] entry);
+    if (32'(entry) >= class_base(32'(QPS_CLS_CPL))) return QPS_CLS_CPL;
+    if (32'(entry) >= class_base(32'(QPS_CLS_NP))) return QPS_CLS_NP;
+    return QPS_CLS_P;
+  endfunction
+
+  // Per-entry state
+  logic [NENT-1:0] free_map;
+  logic [NENT-1:0] tail_done;
+  logic [NENT-1:0] abandoned;
+  logic [NENT-1:0] counted;
+  logic [NENT-1:0] good;
+  logic [NENT-1:0] converted;
+  logic [NENT-1:0] disposing;
+  logic [READER_W-1:0] readers[NENT];
+  logic [QPS_LCOUNT_W-1:0] freed[NENT];
+  logic [QPS_LCOUNT_W-1:0] line_count[NENT];
+  logic [QPS_DCRED_W-1:0] credits[NENT];
+
+  // Allocate the lowest free entry of the class
+  logic [QPS_CLASSES-1:0] class_ok;
+  logic [QPS_CLASSES-1:0][QPS_ENTRY_W-1:0] class_pick;
+
+  always_comb begin
+    for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
+      class_ok[c]   = 1'b0;
+      class_pick[c] = '0;
+      for (int i = int'(class_base(c) + class_entries(c)) - 1; i >= int'(class_base(c)); i--) begin
+        if (free_map[i]) begin
+          class_ok[c]   = 1'b1;
+          class_pick[c] = QPS_ENTRY_W'(i);
+        end
+      end
+    end
+    alloc_ok = class_ok[alloc_cls];
+    alloc_entry = class_pick[alloc_cls];
+  end
+
+  // Register releases aimed at this store
+  release_t release_q[NSRC];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < NSRC; i++) release_q[i] <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NSRC; i++) begin
+        release_q[i] <= release_in[i];
+        release_q[i].valid <= release_in[i].valid && 32'(release_in[i].store) == PORT;
+      end
+    end
+  end
+
+  // Disposal candidates
+  logic [NENT-1:0] ready_map;
+  logic [NENT-1:0] fast_map;
+  logic fast_pick;
+  logic [QPS_ENTRY_W-1:0] fast_entry;
+  logic slow_pick;
+  logic [QPS_ENTRY_W-1:0] slow_entry;
+
+  typedef enum logic [2:0] {
+    SLOW_IDLE,
+    SLOW_READ,
+    SLOW_WAIT,
+    SLOW_FREE,
+    SLOW_DONE
+  } slow_state_e;
+
+  slow_state_e slow_state;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NENT; e++) begin
+      ready_map[e] = !free_map[e] && tail_done[e] && readers[e] == '0 && !disposing[e]
+          && !(takeback_hold && 32'(takeback_entry) == e);
+      fast_map[e] = freed[e] >= line_count[e] && !(abandoned[e] && good[e]);
+    end
+    fast_pick  = 1'b0;
+    fast_entry = '0;
+    slow_pick  = 1'b0;
+    slow_entry = '0;
+    for (int e = NENT - 1; e >= 0; e--) begin
+      if (ready_map[e] && fast_map[e]) begin
+        fast_pick  = 1'b1;
+        fast_entry = QPS_ENTRY_W'(e);
+      end
+      if (ready_map[e] && !fast_map[e] && slow_state == SLOW_IDLE) begin
+        slow_pick  = 1'b1;
+        slow_entry = QPS_ENTRY_W'(e);
+      end
+    end
+  end
+
+  // Read arbiter
+  logic [ARB_N-1:0] arb_request;
+  logic [ARB_N-1:0] arb_grant;
+  logic [QPS_ENTRY_W-1:0] slow_cur;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NSRC; i++) begin
+      arb_request[i] = hdr_rd_req[i].valid && 32'(hdr_rd_req[i].store) == PORT;
+    end
+    arb_request[DISPOSER] = slow_state == SLOW_READ;
+  end
+
+  qps_rr_arb #(
+      .N(ARB_N)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(arb_request),
+      .advance(1'b1),
+      .grant(arb_grant)
+  );
+
+  logic read_go;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [QPS_ENTRY_W-1:0] read_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [READER_W-1:0] read_reader;
+
+  always_comb begin
+    read_go = arb_grant != '0;
+    read_entry = '0;
+    read_reader = '0;
+    for (int unsigned i = 0; i < NSRC; i++) begin
+      hdr_rd_gnt[i] = arb_grant[i];
+      if (arb_grant[i]) begin
+        read_entry  = hdr_rd_req[i].entry;
+        read_reader = READER_W'(i);
+      end
+    end
+    if (arb_grant[DISPOSER]) begin
+      read_entry  = slow_cur;
+      read_reader = READER_W'(DISPOSER);
+    end
+  end
+
+  // Header and line RAMs
+  logic [ HDR_ENTRY_BITS-1:0] hdr_ram_q;
+  logic [LINE_ENTRY_BITS-1:0] line_ram_q;
+
+  qps_ram_1r1w #(
+      .DEPTH(NENT),
+      .WIDTH(HDR_ENTRY_BITS)
+  ) u_hdr_ram (
+      .clk(clk),
+      .read_enable(read_go),
+      .read_addr(ADDR_W'(read_entry)),
+      .read_data(hdr_ram_q),
+      .write_enable(hdr_wr_valid),
+      .write_addr(ADDR_W'(hdr_wr_entry)),
+      .write_data(hdr_wr_data)
+  );
+
+  qps_ram_1r1w #(
+      .DEPTH(NENT),
+      .WIDTH(LINE_ENTRY_BITS)
+  ) u_line_ram (
+      .clk(clk),
+      .read_enable(read_go),
+      .read_addr(ADDR_W'(read_entry)),
+      .read_data(line_ram_q),
+      .write_enable(tail_valid),
+      .write_addr(ADDR_W'(tail_entry)),
+      .write_data(tail_data)
+  );
+
+  // Read response pipeline
+  logic read_p1;
+  logic [READER_W-1:0] reader_p1;
+  logic final_p1;
+  logic slow_rsp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_p1 <= 1'b0;
+      reader_p1 <= '0;
+      final_p1 <= 1'b0;
+      hdr_rd_rsp <= '0;
+      slow_rsp <= 1'b0;
+    end else begin
+      read_p1 <= read_go;
+      reader_p1 <= read_reader;
+      final_p1 <= tail_done[ADDR_W'(read_entry)];
+      hdr_rd_rsp.valid <= read_p1 && 32'(reader_p1) != DISPOSER;
+      hdr_rd_rsp.reader <= reader_p1;
+      hdr_rd_rsp.final_valid <= final_p1;
+      hdr_rd_rsp.hdr <= hdr_ram_q;
+      hdr_rd_rsp.lines <= final_p1 ? qps_line_entry_t'(line_ram_q) : '0;
+      slow_rsp <= read_p1 && 32'(reader_p1) == DISPOSER;
+    end
+  end
+
+  // Slow disposal: read the entry, free the remaining lines, log a closed port
+  logic [QPS_LCOUNT_W-1:0] slow_next;
+  logic [QPS_LCOUNT_W-1:0] slow_count;
+  logic slow_log;
+  logic slow_free;
+  logic slow_done;
+  logic [QPS_MAX_TLP_LINES-1:0][QPS_LINE_W-1:0] line_ram_hold;
+
+  assign slow_free = slow_state == SLOW_FREE && slow_next < slow_count;
+  assign slow_done = slow_state == SLOW_DONE;
+  assign closed_valid = slow_state == SLOW_FREE && slow_log;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slow_state <= SLOW_IDLE;
+      slow_cur   <= '0;
+      slow_next  <= '0;
+      slow_count <= '0;
+      slow_log   <= 1'b0;
+      closed_hdr <= '0;
+      line_free  <= '0;
+    end else begin
+      line_free.valid <= 1'b0;
+      case (slow_state)
+        SLOW_IDLE: begin
+          if (slow_pick) begin
+            slow_cur   <= slow_entry;
+            slow_state <= SLOW_READ;
+          end
+        end
+        SLOW_READ: begin
+          if (arb_grant[DISPOSER]) slow_state <= SLOW_WAIT;
+        end
+        SLOW_WAIT: begin
+          if (slow_rsp) begin
+            slow_next <= freed[ADDR_W'(slow_cur)];
+            slow_count <= line_count[ADDR_W'(slow_cur)];
+            slow_log <= abandoned[ADDR_W'(slow_cur)] && good[ADDR_W'(slow_cur)];
+            closed_hdr <= hdr_rd_rsp.hdr.hdr;
+            closed_hdr[0] <= hdr_rd_rsp.hdr.hdr[0] | converted[ADDR_W'(slow_cur)];
+            slow_state <= SLOW_FREE;
+          end
+        end
+        SLOW_FREE: begin
+          if (slow_free) begin
+            line_free.valid <= 1'b1;
+            line_free.line <= line_ram_hold[slow_next];
+            slow_next <= slow_next + 1'b1;
+          end
+          if (closed_ready) slow_log <= 1'b0;
+          if (!slow_free && (!slow_log || closed_ready)) slow_state <= SLOW_DONE;
+        end
+        default: slow_state <= SLOW_IDLE;
+      endcase
+    end
+  end
+
+  // Hold the line list read for the slow path
+  always_ff @(posedge clk) begin
+    if (slow_state == SLOW_WAIT && slow_rsp) line_ram_hold <= hdr_rd_rsp.lines.lines;
+  end
+
+  // Fast disposal, one entry per cycle
+  logic fast_q;
+  logic [QPS_ENTRY_W-1:0] fast_q_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fast_q <= 1'b0;
+      fast_q_entry <= '0;
+    end else begin
+      fast_q <= fast_pick;
+      fast_q_entry <= fast_entry;
+    end
+  end
+
+  // Credits of disposed entries
+  always_comb begin
+    for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
+      return_hdr[c]  = '0;
+      return_data[c] = '0;
+      if (fast_q && counted[ADDR_W'(fast_q_entry)] && entry_class(
+              fast_q_entry
+          ) == qps_class_e'(c)) begin
+        return_hdr[c]  = return_hdr[c] + 1'b1;
+        return_data[c] = return_data[c] + RET_DATA_W'(credits[ADDR_W'(fast_q_entry)]);
+      end
+      if (slow_done && counted[ADDR_W'(slow_cur)] && entry_class(slow_cur) == qps_class_e'(c)) begin
+        return_hdr[c]  = return_hdr[c] + 1'b1;
+        return_data[c] = return_data[c] + RET_DATA_W'(credits[ADDR_W'(slow_cur)]);
+      end
+    end
+  end
+
+  // Per-entry update
+  for (genvar e = 0; e < NENT; e++) begin : g_entry
+    logic take;
+    logic [READER_W-1:0] hits;
+    logic [QPS_LCOUNT_W-1:0] freed_hit;
+    logic abandon_hit;
+
+    assign take = alloc_take && alloc_entry == QPS_ENTRY_W'(e);
+
+    always_comb begin
+      hits = '0;
+      freed_hit = '0;
+      abandon_hit = 1'b0;
+      for (int unsigned i = 0; i < NSRC; i++) begin
+        if (release_q[i].valid && release_q[i].entry == QPS_ENTRY_W'(e)) begin
+          hits = hits + 1'b1;
+          freed_hit = freed_hit | release_q[i].freed;
+          abandon_hit = abandon_hit | release_q[i].abandoned;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        free_map[e] <= 1'b1;
+        tail_done[e] <= 1'b0;
+        abandoned[e] <= 1'b0;
+        counted[e] <= 1'b0;
+        good[e] <= 1'b0;
+        converted[e] <= 1'b0;
+        disposing[e] <= 1'b0;
+        readers[e] <= '0;
+        freed[e] <= '0;
+        line_count[e] <= '0;
+        credits[e] <= '0;
+      end else begin
+        if (take) begin
+          free_map[e] <= 1'b0;
+          tail_done[e] <= 1'b0;
+          abandoned[e] <= 1'b0;
+          counted[e] <= 1'b0;
+          good[e] <= 1'b0;
+          converted[e] <= alloc_converted;
+          disposing[e] <= 1'b0;
+          readers[e] <= '0;
+          freed[e] <= '0;
+          line_count[e] <= '0;
+          credits[e] <= alloc_credits;
+        end else begin
+          if (readers_set && readers_entry == QPS_ENTRY_W'(e)) readers[e] <= readers_count - hits;
+          else
+            readers[e] <= readers[e] - hits
+                - ((takeback_hold && takeback_entry == QPS_ENTRY_W'(e)) ? takeback_taken : '0);
+          freed[e] <= freed[e] | freed_hit;
+          abandoned[e] <= abandoned[e] | abandon_hit;
+          if (tail_valid && tail_entry == QPS_ENTRY_W'(e)) begin
+            tail_done[e] <= 1'b1;
+            counted[e] <= tail_data.state != QPS_TAIL_NULLIFIED;
+            good[e] <= tail_data.state == QPS_TAIL_GOOD;
+            line_count[e] <= tail_data.count;
+          end
+          if ((fast_pick && fast_entry == QPS_ENTRY_W'(e))
+              || (slow_pick && slow_entry == QPS_ENTRY_W'(e)))
+            disposing[e] <= 1'b1;
+          if ((fast_q && fast_q_entry == QPS_ENTRY_W'(e))
+              || (slow_done && slow_cur == QPS_ENTRY_W'(e))) begin
+            free_map[e]  <= 1'b1;
+            tail_done[e] <= 1'b0;
+            disposing[e] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Status
+  always_comb begin
+    empty = &free_map;
+    for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
+      entries_in_use[c] = '0;
+      for (int unsigned e = class_base(c); e < class_base(c) + class_entries(c); e++)
+      entries_in_use[c] = entries_in_use[c] + QPS_ENTRY_W'(!free_map[e]);
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar e = 0; e < NENT; e++) begin : g_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (fast_q && fast_q_entry == QPS_ENTRY_W'(e)) |-> !free_map[e])
+    else $error("qps_ingress_store: double free of entry %0d", e);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_entry[e].hits != '0 |-> !free_map[e] && g_entry[e].hits <= readers[e])
+    else $error("qps_ingress_store: release of entry %0d without a reader", e);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (g_entry[e].hits != '0 && readers[e] > 1) |-> g_entry[e].freed_hit == '0)
+    else $error("qps_ingress_store: lines freed by a reader of a shared entry %0d", e);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (tail_valid && tail_entry == QPS_ENTRY_W'(e)) |-> !free_map[e] && !tail_done[e])
+    else $error("qps_ingress_store: tail of entry %0d not held", e);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> alloc_ok)
+  else $error("qps_ingress_store: allocation without a free entry");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(fast_q && slow_done && fast_q_entry == slow_cur))
+  else $error("qps_ingress_store: entry disposed twice");
+`endif
+
+endmodule
