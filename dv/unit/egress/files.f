@@ -1,0 +1,11 @@
+rtl/qps_pkg.sv
+rtl/qps_fifo.sv
+rtl/qps_rr_arb.sv
+rtl/qps_egress_path_queue.sv
+rtl/qps_order_queue.sv
+rtl/qps_egress_sched.sv
+rtl/qps_egress_fetch.sv
+rtl/qps_egress_beat.sv
+rtl/qps_egress.sv
+dv/unit/egress/qps_tb_egress_env.sv
+dv/unit/egress/tb_egress.sv

@@ -1,0 +1,1118 @@
+// Egress test environment for one port
+
+module qps_tb_egress_env
+  import qps_pkg::*;
+#(
+    parameter qps_cfg_t CFG = QPS_CFG_STORAGE,
+    parameter int unsigned PORT = 0,
+    parameter string NAME = "storage",
+    parameter int unsigned CYCLES = 30000
+) (
+    input  logic clk,
+    output int   passed,
+    output int   failed,
+    output bit   finished
+);
+
+  localparam int unsigned NPORTS = qps_num_ports(CFG);
+  localparam int unsigned NSRC = NPORTS + 1;
+  localparam int unsigned GEN = NSRC - 1;
+  localparam int unsigned WIDTH = qps_port_width(CFG, PORT);
+  localparam int unsigned BEAT_DW = WIDTH / 32;
+  localparam int unsigned ENTRIES = 1 << QPS_ENTRY_W;
+  localparam int unsigned MAXT = 12000;
+  localparam int unsigned MAX_BYTES = 16 + QPS_MAX_PAYLOAD_BYTES + 4;
+  localparam int unsigned STALL_TIMEOUT = 300;
+
+  // DUT
+  logic                                 rst_n;
+  logic                                 tx_valid;
+  logic                                 tx_ready;
+  logic                                 tx_sop;
+  logic                                 tx_eop;
+  logic                                 tx_nullify;
+  logic              [       WIDTH-1:0] tx_data;
+  logic              [QPS_DWORDS_W-1:0] tx_dwords;
+  logic                                 link_up;
+  qps_fc_t                              fc_limit;
+  qps_fc_inf_t                          fc_inf;
+  logic                                 fc_limit_valid;
+  logic                                 port_open;
+  logic                                 drained;
+  logic                                 stalled;
+  qps_snap_t                            snap;
+  logic              [             3:0] link_speed     [NPORTS];
+  logic              [             5:0] link_width     [NPORTS];
+  qps_enq_t                             enq_in         [  NSRC];
+  qps_takeback_req_t                    takeback_req   [NPORTS];
+  qps_takeback_rsp_t                    takeback_rsp   [NPORTS];
+  qps_live_t                            live_in        [NPORTS];
+  qps_hdr_rd_req_t                      hdr_rd_req;
+  logic                                 hdr_rd_gnt     [  NSRC];
+  qps_hdr_rd_rsp_t                      hdr_rd_rsp     [  NSRC];
+  qps_release_t                         release_out;
+  qps_line_ref_t                        line_rd_req;
+  logic                                 line_rd_gnt;
+  qps_line_rd_rsp_t                     line_rd_rsp;
+  qps_line_ref_t                        line_free;
+  qps_gen_req_t                         gen_req;
+  logic                                 gen_req_ready;
+  qps_log_rec_t                         log_rec;
+  logic                                 port_contained;
+
+  qps_egress #(
+      .CFG (CFG),
+      .PORT(PORT)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tx_valid(tx_valid),
+      .tx_ready(tx_ready),
+      .tx_sop(tx_sop),
+      .tx_eop(tx_eop),
+      .tx_nullify(tx_nullify),
+      .tx_data(tx_data),
+      .tx_dwords(tx_dwords),
+      .link_up(link_up),
+      .fc_limit(fc_limit),
+      .fc_inf(fc_inf),
+      .fc_limit_valid(fc_limit_valid),
+      .port_open(port_open),
+      .drained(drained),
+      .stalled(stalled),
+      .snap(snap),
+      .link_speed(link_speed),
+      .link_width(link_width),
+      .enq_in(enq_in),
+      .takeback_req(takeback_req),
+      .takeback_rsp(takeback_rsp),
+      .live_in(live_in),
+      .hdr_rd_req(hdr_rd_req),
+      .hdr_rd_gnt(hdr_rd_gnt),
+      .hdr_rd_rsp(hdr_rd_rsp),
+      .release_out(release_out),
+      .line_rd_req(line_rd_req),
+      .line_rd_gnt(line_rd_gnt),
+      .line_rd_rsp(line_rd_rsp),
+      .line_free(line_free),
+      .gen_req(gen_req),
+      .gen_req_ready(gen_req_ready),
+      .log_rec(log_rec),
+      .port_contained(port_contained)
+  );
+
+  // TLP records, indexed by a serial number carried in header bytes 10 and 11
+  int                 t_count;
+  int                 t_src          [       MAXT];
+  qps_class_e         t_cls          [       MAXT];
+  qps_token_t         t_token        [       MAXT];
+  logic       [127:0] t_hdr          [       MAXT];
+  logic       [ 31:0] t_inline       [       MAXT];
+  logic       [ 15:0] t_id           [       MAXT];
+  int                 t_total_dw     [       MAXT];
+  logic       [  7:0] t_bytes        [       MAXT] [        MAX_BYTES];
+  int                 t_nlines       [       MAXT];
+  int                 t_lines        [       MAXT] [QPS_MAX_TLP_LINES];
+  int                 t_listed       [       MAXT];
+  qps_tail_e          t_plan         [       MAXT];
+  int                 t_bad_at       [       MAXT];
+  qps_tail_e          t_state        [       MAXT];
+  bit                 t_final        [       MAXT];
+  longint             t_final_cycle  [       MAXT];
+  bit                 t_in_dut       [       MAXT];
+  bit                 t_taken        [       MAXT];
+  bit                 t_released     [       MAXT];
+  longint             t_release_cycle[       MAXT];
+  bit                 t_rel_abandoned[       MAXT];
+  bit                 t_logged       [       MAXT];
+  bit                 t_gen          [       MAXT];
+  bit                 t_delivered    [       MAXT];
+  bit                 t_sop          [       MAXT];
+  bit                 t_nullified    [       MAXT];
+  bit                 t_lost         [       MAXT];
+  bit                 t_closed       [       MAXT];
+  bit                 t_discarded    [       MAXT];
+  bit                 t_src_done     [       MAXT];
+  int                 t_freed        [       MAXT];
+  bit                 t_cfg_write    [       MAXT];
+  longint             t_enq_cycle    [       MAXT];
+
+  // Source models
+  int                 entry_tlp      [       NSRC] [          ENTRIES];
+  int                 line_owner     [  QPS_LINES];
+  logic       [511:0] line_data      [  QPS_LINES];
+  int                 lines_free;
+  int                 cur            [       NSRC];
+  longint             next_line      [       NSRC];
+  longint             tail_at        [       NSRC];
+  int                 live_hold      [       NSRC];
+  longint             next_start     [       NSRC];
+  bit                 tb_wait        [       NSRC];
+  int                 tb_tlp         [       NSRC];
+  int                 outstanding    [       NSRC] [      QPS_CLASSES];
+  int                 depth          [       NSRC] [      QPS_CLASSES];
+  int                 pending        [       NSRC] [                $];
+  int                 src_speed      [     NPORTS];
+  int                 src_gap        [       NSRC];
+  int                 src_bits       [     NPORTS];
+
+  // Stores and line buffer models
+  bit                 hdr_due        [       NSRC] [                2];
+  int                 hdr_due_tlp    [       NSRC] [                2];
+  bit                 hdr_due_final  [       NSRC] [                2];
+  bit                 line_due       [          2];
+  int                 line_due_line  [          2];
+
+  // Transmit monitor and partner credits
+  int                 tx_tlp;
+  int                 tx_dw;
+  int                 hdr_consumed   [QPS_CLASSES];
+  int                 data_consumed  [QPS_CLASSES];
+  int                 hdr_limit      [QPS_CLASSES];
+  int                 data_limit     [QPS_CLASSES];
+  bit                 hdr_infinite   [QPS_CLASSES];
+  bit                 data_infinite  [QPS_CLASSES];
+  longint             return_cycle   [          $];
+  int                 return_cls     [          $];
+  int                 return_data    [          $];
+
+  // Port state
+  typedef enum int {
+    PORT_OPEN,
+    PORT_CLOSED_STATE
+  } port_state_e;
+  port_state_e port_state;
+  longint      close_cycle;
+  bit          close_bounded;
+  int          ready_percent;
+  int          grant_percent;
+  int          line_grant_percent;
+  int          gen_ready_percent;
+  bit          generate_on;
+  longint      last_accept;
+  bit          stall_episode;
+  bit          stall_seen;
+  longint      cycle;
+  bit          prev_tx_valid;
+  bit          prev_accept;
+  bit          prev_port_open;
+
+  // Statistics
+  int          n_delivered;
+  int          n_nullified;
+  int          n_taken;
+  int          n_logged;
+  int          n_gen;
+  int          n_closes;
+  int          n_gaps;
+  int          n_wraps;
+
+  function automatic void check(bit condition, string text);
+    if (condition) passed++;
+    else begin
+      failed++;
+      if (failed <= 30) $display("egress %s port %0d [%0d] ERROR: %s", NAME, PORT, cycle, text);
+    end
+  endfunction
+
+  function automatic bit credit_fits(int limit, int consumed, int need, int bits);
+    int mask = (1 << bits) - 1;
+    return ((limit - consumed - need) & mask) <= (1 << (bits - 1));
+  endfunction
+
+  function automatic bit bad_state(qps_tail_e s);
+    return s != QPS_TAIL_OPEN && s != QPS_TAIL_GOOD;
+  endfunction
+
+  // Cycles until a port source has written its next line at its link rate
+  function automatic int line_delay(int s);
+    int lanes = (s == 0) ? 8 : int'(CFG.down_lanes);
+    int rate = (438 * lanes / 8) >> (5 - src_speed[s]);
+    int cycles = 0;
+    while (src_bits[s] < 512) begin
+      src_bits[s] += rate;
+      cycles++;
+    end
+    src_bits[s] -= 512;
+    return cycles;
+  endfunction
+
+  function automatic void take_lines(int id);
+    int hdr_bytes = qps_hdr_is_4dw(t_hdr[id]) ? 16 : 12;
+    int body_bytes = 4 * t_total_dw[id] - hdr_bytes;
+    for (int k = 0; k < t_nlines[id]; k++) begin
+      int line;
+      do line = $urandom_range(QPS_LINES - 1); while (line_owner[line] >= 0);
+      line_owner[line] = id;
+      lines_free--;
+      t_lines[id][k] = line;
+      for (int b = 0; b < 64; b++) begin
+        int index = 64 * k + b;
+        line_data[line][8*b+:8] = (index < body_bytes) ? t_bytes[id][hdr_bytes+index] : 8'($urandom);
+      end
+    end
+  endfunction
+
+  // The source gives back what the egress did not free
+  function automatic void source_dispose(int id);
+    for (int k = 0; k < t_nlines[id]; k++) begin
+      int line = t_lines[id][k];
+      if (line_owner[line] == id) begin
+        line_owner[line] = -1;
+        lines_free++;
+      end
+    end
+    entry_tlp[t_src[id]][t_token[id].entry] = -1;
+    outstanding[t_src[id]][t_cls[id]]--;
+    t_src_done[id] = 1'b1;
+    for (int i = 0; i < pending[t_src[id]].size(); i++) begin
+      if (pending[t_src[id]][i] == id) begin
+        pending[t_src[id]].delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  // Build one TLP of a source
+  function automatic int new_tlp(int s);
+    int id = t_count;
+    int c;
+    int payload;
+    bit td;
+    bit hdr4;
+    int kind;
+    logic [2:0] fmt;
+    logic [4:0] tlp_type;
+    logic [31:0] dw0;
+    logic [127:0] hdr;
+    logic [15:0] ids[4] = '{16'h0100, 16'h0108, 16'h0201, 16'h0900};
+    int hdr_dw;
+    int body_dw;
+    int entry;
+
+    // Class with room in the FIFO
+    c = $urandom_range(QPS_CLASSES - 1);
+    if (depth[s][c] == 0 || outstanding[s][c] >= depth[s][c]) return -1;
+    do entry = $urandom_range(ENTRIES - 1); while (entry_tlp[s][entry] >= 0);
+
+    td = (s != GEN) && ($urandom_range(3) == 0);
+    hdr4 = $urandom_range(1);
+    payload = 0;
+    kind = $urandom_range(3);
+    if (s == GEN) begin
+      if (c == QPS_CLS_P) begin
+        if (kind < 2) begin
+          fmt = 3'b001;
+          tlp_type = 5'b10000;
+          hdr4 = 1'b1;
+        end else begin
+          fmt = hdr4 ? 3'b011 : 3'b010;
+          tlp_type = 5'b00000;
+          payload = 1;
+        end
+      end else begin
+        tlp_type = 5'b01010;
+        if (kind < 2) fmt = 3'b000;
+        else begin
+          fmt = 3'b010;
+          payload = 1;
+        end
+        hdr4 = 1'b0;
+      end
+    end else begin
+      case (c)
+        QPS_CLS_P: begin
+          if (kind == 0) begin
+            fmt = 3'b001;
+            tlp_type = 5'b10100;
+            hdr4 = 1'b1;
+          end else begin
+            fmt = hdr4 ? 3'b011 : 3'b010;
+            tlp_type = 5'b00000;
+            payload = ($urandom_range(2) == 0) ? 128 : $urandom_range(1, 128);
+          end
+        end
+        QPS_CLS_NP: begin
+          if (kind < 2) begin
+            fmt = hdr4 ? 3'b001 : 3'b000;
+            tlp_type = 5'b00000;
+          end else if (kind == 2) begin
+            fmt = 3'b010;
+            tlp_type = 5'b00100;
+            hdr4 = 1'b0;
+            payload = 1;
+          end else begin
+            fmt = hdr4 ? 3'b011 : 3'b010;
+            tlp_type = 5'b01100;
+            payload = $urandom_range(1, 2);
+          end
+        end
+        default: begin
+          hdr4 = 1'b0;
+          tlp_type = 5'b01010;
+          if (kind == 0) fmt = 3'b000;
+          else begin
+            fmt = 3'b010;
+            payload = ($urandom_range(1) == 0) ? 128 : $urandom_range(1, 128);
+          end
+        end
+      endcase
+    end
+
+    // Header dwords in specification order
+    hdr = {$urandom, $urandom, $urandom, $urandom};
+    dw0 = $urandom;
+    dw0[31:29] = fmt;
+    dw0[28:24] = tlp_type;
+    dw0[15] = td;
+    dw0[9:0] = (payload != 0) ? 10'(payload) : 10'($urandom_range(1, 64));
+    if (payload == 128) dw0[9:0] = 10'd128;
+    hdr = qps_hdr_set_dw(hdr, 0, dw0);
+    t_id[id] = ids[$urandom_range(3)];
+    hdr = qps_hdr_set_dw(hdr, 1, {t_id[id], 16'(qps_hdr_dw(hdr, 1))});
+    hdr = qps_hdr_set_dw(hdr, 2, {qps_hdr_dw(hdr, 2) [31:16], 16'(id)});
+    if (!hdr4) hdr[127:96] = $urandom;
+    t_hdr[id] = hdr;
+    t_src[id] = s;
+    t_cls[id] = qps_class_e'(c);
+    t_cfg_write[id] = (tlp_type == 5'b00100 && fmt[1]);
+
+    // Bytes on the wire: header, payload, digest
+    hdr_dw = hdr4 ? 4 : 3;
+    body_dw = payload + (td ? 1 : 0);
+    t_total_dw[id] = hdr_dw + body_dw;
+    for (int b = 0; b < 4 * hdr_dw; b++) t_bytes[id][b] = hdr[8*b+:8];
+    for (int b = 4 * hdr_dw; b < 4 * t_total_dw[id]; b++) t_bytes[id][b] = 8'($urandom);
+    t_inline[id] = $urandom;
+    if (payload == 0 && td) t_nlines[id] = 0;
+    else if (s == GEN) t_nlines[id] = 0;
+    else t_nlines[id] = qps_payload_lines(11'(payload), td);
+    if (t_nlines[id] == 0 && body_dw == 1)
+      for (int b = 0; b < 4; b++) t_inline[id][8*b+:8] = t_bytes[id][4*hdr_dw+b];
+    if (lines_free < t_nlines[id] + 16) return -1;
+
+    // Token
+    t_token[id] = '0;
+    t_token[id].entry = QPS_ENTRY_W'(entry);
+    t_token[id].data_credits = qps_payload_credits(11'(payload));
+    t_token[id].lines = QPS_LCOUNT_W'(t_nlines[id]);
+    t_token[id].relaxed = (c == QPS_CLS_CPL) && (s != GEN) && ($urandom_range(4) == 0);
+    t_token[id].id_based = (s != GEN) && ($urandom_range(4) == 0);
+    t_token[id].passes_posted = (s == GEN) && (c == QPS_CLS_CPL) && ($urandom_range(3) == 0);
+    t_token[id].shared = (s == 0) && (c == QPS_CLS_P) && ($urandom_range(15) == 0);
+    t_token[id].id_hash = qps_id_hash(t_id[id]);
+
+    // Tail plan
+    t_plan[id] = QPS_TAIL_GOOD;
+    t_bad_at[id] = t_nlines[id];
+    if (s != GEN && $urandom_range(11) == 0) begin
+      case ($urandom_range(
+          2
+      ))
+        0: t_plan[id] = QPS_TAIL_NULLIFIED;
+        1: t_plan[id] = QPS_TAIL_MALFORMED;
+        default: t_plan[id] = QPS_TAIL_BAD;
+      endcase
+      t_bad_at[id] = $urandom_range(t_nlines[id]);
+    end
+
+    t_listed[id] = 0;
+    t_state[id]  = QPS_TAIL_OPEN;
+    t_final[id]  = (s == GEN);
+    if (s == GEN) t_state[id] = QPS_TAIL_GOOD;
+    t_final_cycle[id] = cycle;
+    t_in_dut[id] = 1'b1;
+    t_taken[id] = 1'b0;
+    t_released[id] = 1'b0;
+    t_rel_abandoned[id] = 1'b0;
+    t_logged[id] = 1'b0;
+    t_gen[id] = 1'b0;
+    t_delivered[id] = 1'b0;
+    t_sop[id] = 1'b0;
+    t_nullified[id] = 1'b0;
+    t_lost[id] = 1'b0;
+    t_closed[id] = (port_state != PORT_OPEN);
+    t_discarded[id] = 1'b0;
+    t_src_done[id] = 1'b0;
+    t_freed[id] = 0;
+    t_enq_cycle[id] = cycle;
+    take_lines(id);
+    entry_tlp[s][entry] = id;
+    outstanding[s][c]++;
+    pending[s].push_back(id);
+    t_count++;
+    return id;
+  endfunction
+
+  // Ordering rules of one path at the sop of a TLP
+  function automatic void check_order(int id);
+    int s = t_src[id];
+    for (int i = 0; i < pending[s].size(); i++) begin
+      int u = pending[s][i];
+      if (u >= id) break;
+      if (t_sop[u] || t_taken[u] || t_released[u] || t_gen[u]) continue;
+      if (t_cls[u] == t_cls[id]) begin
+        check(1'b0, $sformatf("TLP %0d passes TLP %0d of its class on path %0d", id, u, s));
+      end else if (t_cls[u] == QPS_CLS_P) begin
+        if (t_token[id].passes_posted) continue;
+        if (t_cls[id] == QPS_CLS_CPL && t_token[id].relaxed) continue;
+        if (t_token[id].id_based && t_id[u] != t_id[id]) continue;
+        check(1'b0, $sformatf("TLP %0d passes posted TLP %0d on path %0d", id, u, s));
+      end
+    end
+    passed++;
+  endfunction
+
+  function automatic void reset_credits();
+    for (int c = 0; c < QPS_CLASSES; c++) begin
+      hdr_consumed[c] = 0;
+      data_consumed[c] = 0;
+      hdr_infinite[c] = ($urandom_range(4) == 0);
+      data_infinite[c] = ($urandom_range(4) == 0);
+      hdr_limit[c] = hdr_infinite[c] ? 0 : $urandom_range(2, 24);
+      data_limit[c] = data_infinite[c] ? 0 : $urandom_range(64, 400);
+    end
+    return_cycle.delete();
+    return_cls.delete();
+    return_data.delete();
+  endfunction
+
+  function automatic void drive_credits();
+    fc_limit.ph = 8'(hdr_limit[0]);
+    fc_limit.nph = 8'(hdr_limit[1]);
+    fc_limit.cplh = 8'(hdr_limit[2]);
+    fc_limit.pd = 12'(data_limit[0]);
+    fc_limit.npd = 12'(data_limit[1]);
+    fc_limit.cpld = 12'(data_limit[2]);
+    fc_inf = {
+      hdr_infinite[0],
+      hdr_infinite[1],
+      hdr_infinite[2],
+      data_infinite[0],
+      data_infinite[1],
+      data_infinite[2]
+    };
+  endfunction
+
+  // Forget everything the DUT held, as a reset does
+  function automatic void model_reset();
+    for (int id = 0; id < t_count; id++) begin
+      if (!t_src_done[id]) begin
+        t_discarded[id] = 1'b1;
+        source_dispose(id);
+      end
+    end
+    for (int s = 0; s < NSRC; s++) begin
+      cur[s] = -1;
+      tb_wait[s] = 1'b0;
+      live_hold[s] = 0;
+      hdr_due[s] = '{default: 1'b0};
+    end
+    line_due = '{default: 1'b0};
+    tx_tlp = -1;
+    tx_dw = 0;
+    reset_credits();
+  endfunction
+
+  // One cycle of every model, at the falling edge
+  task automatic step();
+    int hdr_store;
+
+    // Credits returned by the partner
+    while (return_cycle.size() != 0 && return_cycle[0] <= cycle) begin
+      int c = return_cls[0];
+      if (!hdr_infinite[c]) begin
+        hdr_limit[c] = (hdr_limit[c] + 1) & 8'hff;
+        if (hdr_limit[c] == 0) n_wraps++;
+      end
+      if (!data_infinite[c]) data_limit[c] = (data_limit[c] + return_data[0]) & 12'hfff;
+      void'(return_cycle.pop_front());
+      void'(return_cls.pop_front());
+      void'(return_data.pop_front());
+    end
+
+    // Frees, then releases, records and answers of the last cycle
+    if (line_free.valid) begin
+      int line = line_free.line;
+      int id = line_owner[line];
+      check(id >= 0, $sformatf("free of line %0d that nobody holds", line));
+      if (id >= 0) begin
+        check(t_in_dut[id] && t_freed[id] < t_nlines[id] && t_lines[id][t_freed[id]] == line,
+              $sformatf("free of line %0d out of order for TLP %0d", line, id));
+        check(!t_token[id].shared && t_cls[id] != QPS_CLS_NP, $sformatf(
+              "line of shared or non-posted TLP %0d freed", id));
+        t_freed[id]++;
+        line_owner[line] = -1;
+        lines_free++;
+      end
+    end
+
+    if (release_out.valid) begin
+      int id = entry_tlp[release_out.store][release_out.entry];
+      check(id >= 0 && t_in_dut[id], $sformatf(
+            "release of store %0d entry %0d not held", release_out.store, release_out.entry));
+      if (id >= 0 && t_in_dut[id]) begin
+        check(32'(release_out.freed) == t_freed[id], $sformatf(
+              "release of TLP %0d states %0d freed lines, %0d seen",
+              id,
+              release_out.freed,
+              t_freed[id]
+              ));
+        if (release_out.abandoned)
+          check(!t_final[id] || t_final_cycle[id] >= cycle - 3, $sformatf(
+                "TLP %0d released as abandoned after its tail", id));
+        else check(t_final[id], $sformatf("TLP %0d released before its tail", id));
+        t_released[id] = 1'b1;
+        t_release_cycle[id] = cycle;
+        t_rel_abandoned[id] = release_out.abandoned;
+        t_in_dut[id] = 1'b0;
+      end
+    end
+
+    if (log_rec.valid) begin
+      int id = int'(qps_hdr_dw(log_rec.hdr, 2) [15:0]);
+      check(id < t_count && log_rec.hdr == t_hdr[id], "log record with an unknown header");
+      if (id < t_count && log_rec.hdr == t_hdr[id]) begin
+        check(log_rec.reason == QPS_RSN_PORT_CLOSED, "log reason is not PORT_CLOSED");
+        check(32'(log_rec.port) == ((t_src[id] == GEN) ? 7 : t_src[id]), "log source port");
+        check(t_released[id] && t_release_cycle[id] == cycle && !t_logged[id], $sformatf(
+              "log record of TLP %0d without its release", id));
+        check(
+            t_closed[id] && t_cls[id] != QPS_CLS_NP && !t_token[id].shared
+              && t_state[id] == QPS_TAIL_GOOD,
+            $sformatf("TLP %0d logged wrongly", id));
+        t_logged[id] = 1'b1;
+        n_logged++;
+      end
+    end
+
+    for (int s = 0; s < NPORTS; s++) begin
+      if (tb_wait[s] && tb_tlp[s] >= 0) begin
+        int id = tb_tlp[s];
+        check(takeback_rsp[s].valid, $sformatf("no take-back answer to source %0d", s));
+        if (takeback_rsp[s].taken) begin
+          check(t_in_dut[id] && !t_sop[id] && !t_released[id] && !t_gen[id], $sformatf(
+                "TLP %0d taken back after a reader had it", id));
+          t_taken[id]  = 1'b1;
+          t_in_dut[id] = 1'b0;
+          n_taken++;
+        end
+        tb_wait[s] = 1'b0;
+        tb_tlp[s]  = -1;
+      end else begin
+        check(!takeback_rsp[s].valid, "take-back answer without a request");
+      end
+    end
+
+    // Generator hand-off
+    gen_req_ready = ($urandom_range(99) < gen_ready_percent);
+    if (gen_req.valid && gen_req_ready) begin
+      int id = entry_tlp[gen_req.src][gen_req.entry];
+      check(id >= 0 && t_in_dut[id] && t_cls[id] == QPS_CLS_NP && t_closed[id],
+            "generator request for a TLP that is not a queued request of a closed port");
+      if (id >= 0 && t_in_dut[id]) begin
+        check(
+            gen_req.status == ((port_contained && snap[PORT].contain_cpl_ca) ? QPS_CPL_CA
+                                                                                 : QPS_CPL_UR),
+            "generator request status");
+        check(gen_req.passes_posted == t_cfg_write[id], "generator request passes_posted");
+        t_gen[id] = 1'b1;
+        t_in_dut[id] = 1'b0;
+        n_gen++;
+      end
+    end
+
+    // Sources give back what readers are done with
+    for (int id = 0; id < t_count; id++) begin
+      if (t_src_done[id]) continue;
+      if (t_taken[id] || ((t_released[id] || t_gen[id]) && t_final[id])) source_dispose(id);
+    end
+
+    // A TLP starts only while the port is open
+    if (tx_valid && tx_sop && (!prev_tx_valid || prev_accept))
+      check(prev_port_open, "TLP started on a closed port");
+    prev_tx_valid  = tx_valid;
+    prev_port_open = port_open;
+
+    // Transmit handshake
+    if (port_state == PORT_OPEN && !stall_episode) tx_ready = ($urandom_range(99) < ready_percent);
+    else if (stall_episode) tx_ready = 1'b0;
+    if (!link_up || (port_state != PORT_OPEN && close_bounded)) tx_ready = 1'b1;
+    prev_accept = tx_valid && tx_ready;
+    if (tx_valid && tx_ready) begin
+      last_accept = cycle;
+      if (port_state != PORT_OPEN && close_bounded)
+        check(cycle <= close_cycle + 16, "transmit beat accepted 16 cycles after the close");
+      if (tx_sop) begin
+        int id;
+        check(tx_tlp < 0, "sop before the eop of the last TLP");
+        id = int'({tx_data[87:80], tx_data[95:88]});
+        check(id < t_count && t_in_dut[id] && !t_sop[id], $sformatf("sop of unknown TLP %0d", id));
+        if (id < t_count && t_in_dut[id] && !t_sop[id]) begin
+          check_order(id);
+          t_sop[id] = 1'b1;
+          tx_tlp = id;
+          tx_dw = 0;
+          if (!hdr_infinite[t_cls[id]])
+            check(credit_fits(hdr_limit[t_cls[id]], hdr_consumed[t_cls[id]], 1, 8), $sformatf(
+                  "TLP %0d exceeds header credits", id));
+          if (!data_infinite[t_cls[id]])
+            check(
+                credit_fits(
+                data_limit[t_cls[id]], data_consumed[t_cls[id]], int'(t_token[id].data_credits), 12
+                ), $sformatf("TLP %0d exceeds data credits", id));
+          hdr_consumed[t_cls[id]] = (hdr_consumed[t_cls[id]] + 1) & 8'hff;
+          data_consumed[t_cls[id]] = (data_consumed[t_cls[id]] + int'(t_token[id].data_credits)) & 12'hfff;
+        end else begin
+          tx_tlp = -1;
+        end
+      end
+      if (tx_tlp >= 0) begin
+        int id = tx_tlp;
+        int valid_dw = tx_eop ? int'(tx_dwords) : int'(BEAT_DW);
+        if (!link_up) t_lost[id] = 1'b1;
+        if (!(tx_eop && tx_nullify)) begin
+          bit same = 1'b1;
+          for (int j = 0; j < valid_dw; j++)
+          for (int b = 0; b < 4; b++)
+          if (tx_dw + j < t_total_dw[id] && tx_data[32*j+8*b+:8] != t_bytes[id][4*(tx_dw+j)+b])
+            same = 1'b0;
+          check(same, $sformatf("data of TLP %0d beat at dword %0d", id, tx_dw));
+          check(tx_dw + valid_dw <= t_total_dw[id], $sformatf("TLP %0d too long", id));
+        end
+        tx_dw += BEAT_DW;
+        if (tx_eop) begin
+          if (tx_nullify) begin
+            t_nullified[id] = 1'b1;
+            n_nullified++;
+            hdr_consumed[t_cls[id]] = (hdr_consumed[t_cls[id]] - 1) & 8'hff;
+            data_consumed[t_cls[id]] = (data_consumed[t_cls[id]] - int'(t_token[id].data_credits)) & 12'hfff;
+          end else begin
+            check(tx_dw - BEAT_DW + valid_dw == t_total_dw[id], $sformatf(
+                  "TLP %0d ends at dword %0d of %0d", id, tx_dw - BEAT_DW + valid_dw, t_total_dw[id]
+                  ));
+            check(t_final[id] && t_state[id] == QPS_TAIL_GOOD, $sformatf(
+                  "TLP %0d ended before a good tail", id));
+            if (link_up && !t_lost[id]) begin
+              t_delivered[id] = 1'b1;
+              n_delivered++;
+              return_cycle.push_back(cycle + 100);
+              return_cls.push_back(t_cls[id]);
+              return_data.push_back(int'(t_token[id].data_credits));
+            end
+          end
+          tx_tlp = -1;
+        end
+      end else begin
+        check(tx_eop && tx_nullify, "beat outside a TLP");
+      end
+    end else if (tx_tlp >= 0 && !tx_valid && port_state == PORT_OPEN && ready_percent == 100
+                 && grant_percent == 100 && line_grant_percent == 100) begin
+      n_gaps++;
+    end
+
+    // Header store reads: answer two cycles after the grant
+    for (int s = 0; s < NSRC; s++) begin
+      hdr_rd_rsp[s] = '0;
+      if (hdr_due[s][1]) begin
+        int id = hdr_due_tlp[s][1];
+        hdr_rd_rsp[s].valid = 1'b1;
+        hdr_rd_rsp[s].reader = QPS_SRC_W'(PORT);
+        hdr_rd_rsp[s].final_valid = hdr_due_final[s][1];
+        hdr_rd_rsp[s].hdr.hdr = t_hdr[id];
+        hdr_rd_rsp[s].hdr.inline_dw = t_inline[id];
+        hdr_rd_rsp[s].hdr.cls = t_cls[id];
+        hdr_rd_rsp[s].hdr.lines = t_token[id].lines;
+        hdr_rd_rsp[s].hdr.data_credits = t_token[id].data_credits;
+        if (hdr_due_final[s][1]) begin
+          hdr_rd_rsp[s].lines.state = t_state[id];
+          hdr_rd_rsp[s].lines.count = QPS_LCOUNT_W'(t_listed[id]);
+          for (int k = 0; k < t_listed[id]; k++)
+          hdr_rd_rsp[s].lines.lines[k] = QPS_LINE_W'(t_lines[id][k]);
+        end
+      end
+      hdr_due[s][1] = hdr_due[s][0];
+      hdr_due_tlp[s][1] = hdr_due_tlp[s][0];
+      hdr_due_final[s][1] = hdr_due_final[s][0];
+      hdr_due[s][0] = 1'b0;
+      hdr_rd_gnt[s] = 1'b0;
+    end
+    hdr_store = int'(hdr_rd_req.store);
+    if (hdr_rd_req.valid && $urandom_range(99) < grant_percent) begin
+      int id = entry_tlp[hdr_store][hdr_rd_req.entry];
+      check(id >= 0 && t_in_dut[id], "header read of an entry not held");
+      if (id >= 0) begin
+        hdr_rd_gnt[hdr_store] = 1'b1;
+        hdr_due[hdr_store][0] = 1'b1;
+        hdr_due_tlp[hdr_store][0] = id;
+        hdr_due_final[hdr_store][0] = t_final[id];
+      end
+    end
+
+    // Line reads: data two cycles after the grant
+    line_rd_rsp = '0;
+    if (line_due[1]) begin
+      line_rd_rsp.valid = 1'b1;
+      line_rd_rsp.data  = line_data[line_due_line[1]];
+    end
+    line_due[1] = line_due[0];
+    line_due_line[1] = line_due_line[0];
+    line_due[0] = 1'b0;
+    line_rd_gnt = 1'b0;
+    if (line_rd_req.valid && $urandom_range(99) < line_grant_percent) begin
+      int id = line_owner[line_rd_req.line];
+      check(id >= 0 && t_in_dut[id], $sformatf("read of line %0d not held", line_rd_req.line));
+      line_rd_gnt = 1'b1;
+      line_due[0] = 1'b1;
+      line_due_line[0] = line_rd_req.line;
+    end
+
+    // Sources receive TLPs and publish their progress
+    for (int s = 0; s < NSRC; s++) begin
+      enq_in[s] = '0;
+      if (s < NPORTS) begin
+        takeback_req[s] = '0;
+        live_in[s] = '0;
+      end
+      if (depth[s][0] + depth[s][1] + depth[s][2] == 0) continue;
+
+      if (s < NPORTS && cur[s] >= 0) begin
+        int id = cur[s];
+        if (!t_final[id]) begin
+          if (t_listed[id] < t_nlines[id] && t_listed[id] < t_bad_at[id] && cycle >= next_line[s]) begin
+            t_listed[id]++;
+            next_line[s] = cycle + line_delay(s);
+            if (t_listed[id] == t_nlines[id])
+              tail_at[s] = cycle + (($urandom_range(
+                  9
+              ) == 0) ? $urandom_range(
+                  5, 40
+              ) : $urandom_range(
+                  2
+              ));
+          end
+          if ((t_listed[id] == t_nlines[id] && cycle >= tail_at[s])
+              || (t_plan[id] != QPS_TAIL_GOOD && t_listed[id] >= t_bad_at[id] && cycle >= tail_at[s])) begin
+            t_final[id] = 1'b1;
+            t_state[id] = t_plan[id];
+            t_final_cycle[id] = cycle;
+            live_hold[s] = $urandom_range(1, 3);
+            if (bad_state(t_state[id])) begin
+              takeback_req[s].valid = 1'b1;
+              takeback_req[s].mask = QPS_MAX_PORTS'($urandom);
+              takeback_req[s].mask[PORT] = 1'b1;
+              takeback_req[s].cls = t_cls[id];
+              takeback_req[s].entry = t_token[id].entry;
+              tb_wait[s] = 1'b1;
+              tb_tlp[s] = id;
+            end
+          end
+        end
+        live_in[s].active = 1'b1;
+        live_in[s].entry  = t_token[id].entry;
+        live_in[s].count  = QPS_LCOUNT_W'(t_listed[id]);
+        live_in[s].state  = t_state[id];
+        for (int k = 0; k < t_listed[id]; k++) live_in[s].lines[k] = QPS_LINE_W'(t_lines[id][k]);
+        if (t_final[id]) begin
+          if (live_hold[s] == 0) cur[s] = -1;
+          else live_hold[s]--;
+        end
+      end
+
+      if (generate_on && !(s < NPORTS && (cur[s] >= 0 || tb_wait[s] || takeback_req[s].valid))
+          && cycle >= next_start[s] && t_count < MAXT - 1) begin
+        int id = new_tlp(s);
+        if (id >= 0) begin
+          enq_in[s].valid = 1'b1;
+          enq_in[s].mask = QPS_MAX_PORTS'($urandom);
+          enq_in[s].mask[PORT] = 1'b1;
+          enq_in[s].cls = t_cls[id];
+          enq_in[s].token = t_token[id];
+          next_start[s] = cycle + $urandom_range(src_gap[s]);
+          if (s < NPORTS) begin
+            cur[s] = id;
+            next_line[s] = cycle + line_delay(s);
+            tail_at[s] = cycle +
+                (($urandom_range(9) == 0) ? $urandom_range(5, 40) : 1 + $urandom_range(2));
+            live_in[s].active = 1'b1;
+            live_in[s].entry = t_token[id].entry;
+            live_in[s].count = '0;
+            live_in[s].state = QPS_TAIL_OPEN;
+          end
+        end
+      end
+    end
+
+    drive_credits();
+  endtask
+
+  // Checks once everything has settled
+  function automatic void final_checks();
+    int unresolved = 0;
+    for (int id = 0; id < t_count; id++) begin
+      int outcomes;
+      if (t_discarded[id]) continue;
+      outcomes = int'(t_delivered[id]) + int'(t_taken[id]) + int'(t_gen[id])
+          + int'(t_released[id] && !t_delivered[id]);
+      if (outcomes != 1) begin
+        unresolved++;
+        check(1'b0, $sformatf(
+              "TLP %0d (source %0d class %0d) has %0d outcomes", id, t_src[id], t_cls[id], outcomes
+              ));
+        continue;
+      end
+      if (t_delivered[id]) begin
+        check(t_released[id] && !t_rel_abandoned[id] && !t_logged[id], $sformatf(
+              "delivered TLP %0d not released once", id));
+        check(t_freed[id] == ((t_cls[id] == QPS_CLS_NP || t_token[id].shared) ? 0 : t_nlines[id]),
+              $sformatf("delivered TLP %0d freed %0d lines", id, t_freed[id]));
+      end else if (t_released[id]) begin
+        if (t_state[id] == QPS_TAIL_GOOD && !t_rel_abandoned[id]) begin
+          check(t_closed[id] || t_lost[id], $sformatf("good TLP %0d dropped on an open port", id));
+          check(t_cls[id] != QPS_CLS_NP, $sformatf("request %0d dropped without an answer", id));
+          check(t_logged[id] == !t_token[id].shared, $sformatf("TLP %0d record count", id));
+        end else begin
+          check(t_cls[id] != QPS_CLS_NP || !t_rel_abandoned[id], $sformatf(
+                "request %0d abandoned instead of handed to the generator", id));
+          check(!t_logged[id], $sformatf("bad or abandoned TLP %0d logged by the egress", id));
+          if (t_rel_abandoned[id])
+            check(t_closed[id], $sformatf("TLP %0d abandoned while open", id));
+        end
+      end
+      if (t_sop[id] && !t_delivered[id] && !t_lost[id])
+        check(t_nullified[id], $sformatf("started TLP %0d not ended with a nullified beat", id));
+      check(t_src_done[id], $sformatf("TLP %0d still holds its entry", id));
+    end
+    check(lines_free == QPS_LINES, $sformatf("%0d lines not given back", QPS_LINES - lines_free));
+    check(unresolved == 0, "unresolved TLPs");
+  endfunction
+
+  task automatic close_port(bit contained, bit link_down);
+    n_closes++;
+    port_state = PORT_CLOSED_STATE;
+    close_cycle = cycle;
+    close_bounded = contained && !link_down;
+    port_contained = contained;
+    snap[PORT].contain_cpl_ca = $urandom_range(1);
+    port_open = 1'b0;
+    if (link_down) begin
+      link_up = 1'b0;
+      fc_limit_valid = 1'b0;
+    end
+    for (int id = 0; id < t_count; id++) if (!t_src_done[id]) t_closed[id] = 1'b1;
+  endtask
+
+  initial begin
+    longint next_close;
+    longint reset_cycle;
+    bit ended;
+    passed = 0;
+    failed = 0;
+    finished = 1'b0;
+    cycle = 0;
+    t_count = 0;
+    n_delivered = 0;
+    n_nullified = 0;
+    n_taken = 0;
+    n_logged = 0;
+    n_gen = 0;
+    n_closes = 0;
+    n_gaps = 0;
+    n_wraps = 0;
+    lines_free = QPS_LINES;
+    for (int l = 0; l < QPS_LINES; l++) line_owner[l] = -1;
+    for (int s = 0; s < NSRC; s++) begin
+      for (int e = 0; e < ENTRIES; e++) entry_tlp[s][e] = -1;
+      for (int c = 0; c < QPS_CLASSES; c++) begin
+        outstanding[s][c] = 0;
+        depth[s][c] = qps_path_depth(CFG, s, PORT, c);
+      end
+      next_start[s] = 0;
+      tb_tlp[s] = -1;
+      src_gap[s] = 40;
+    end
+    for (int s = 0; s < NPORTS; s++) begin
+      src_speed[s]  = 5;
+      src_bits[s]   = 0;
+      link_speed[s] = 4'd5;
+      link_width[s] = (s == 0) ? 6'd8 : 6'(CFG.down_lanes);
+    end
+    model_reset();
+    snap = '0;
+    for (int p = 0; p < QPS_MAX_PORTS; p++) begin
+      snap[p].stall_timeout = 24'(STALL_TIMEOUT);
+      for (int s = 0; s < QPS_MAX_SRC; s++) snap[p].arb_weight[s] = 8'($urandom_range(0, 8));
+    end
+    port_contained = 1'b0;
+    port_open = 1'b0;
+    link_up = 1'b0;
+    fc_limit_valid = 1'b0;
+    drive_credits();
+    tx_ready = 1'b1;
+    gen_req_ready = 1'b0;
+    hdr_rd_gnt = '{default: 1'b0};
+    hdr_rd_rsp = '{default: '0};
+    line_rd_gnt = 1'b0;
+    line_rd_rsp = '0;
+    for (int s = 0; s < NSRC; s++) enq_in[s] = '0;
+    for (int s = 0; s < NPORTS; s++) begin
+      takeback_req[s] = '0;
+      live_in[s] = '0;
+    end
+    port_state = PORT_OPEN;
+    ready_percent = 80;
+    grant_percent = 80;
+    line_grant_percent = 80;
+    gen_ready_percent = 70;
+    generate_on = 1'b1;
+    stall_episode = 1'b0;
+    stall_seen = 1'b0;
+    close_bounded = 1'b0;
+    last_accept = 0;
+    ended = 1'b0;
+
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    port_open = 1'b1;
+    link_up = 1'b1;
+    fc_limit_valid = 1'b1;
+    $display("egress %s port %0d: start, %0d-bit beats", NAME, PORT, WIDTH);
+    next_close  = 2500 + $urandom_range(1500);
+    reset_cycle = CYCLES / 2 + $urandom_range(1000);
+
+    while (cycle < CYCLES + 20000) begin
+      @(negedge clk);
+      cycle++;
+
+      // Phases
+      if (!ended && cycle % 2000 == 0) begin
+        case ($urandom_range(
+            4
+        ))
+          0: begin
+            ready_percent = 100;
+            grant_percent = 100;
+            line_grant_percent = 100;
+          end
+          1: begin
+            ready_percent = 30;
+            grant_percent = 60;
+            line_grant_percent = 50;
+          end
+          default: begin
+            ready_percent = $urandom_range(50, 100);
+            grant_percent = $urandom_range(50, 100);
+            line_grant_percent = $urandom_range(50, 100);
+          end
+        endcase
+        for (int s = 0; s < NSRC; s++) src_gap[s] = $urandom_range(2, 60);
+        for (int s = 1; s < NPORTS; s++) begin
+          src_speed[s]  = ($urandom_range(5) == 0) ? 2 : 5;
+          link_speed[s] = 4'(src_speed[s]);
+        end
+        if (port_state == PORT_OPEN && $urandom_range(3) == 0) begin
+          for (int c = 0; c < QPS_CLASSES; c++) begin
+            hdr_infinite[c]  = 1'b1;
+            data_infinite[c] = 1'b1;
+          end
+        end
+      end
+
+      // Reset in mid-traffic
+      if (cycle == reset_cycle) begin
+        $display("egress %s port %0d: reset at cycle %0d", NAME, PORT, cycle);
+        rst_n = 1'b0;
+        model_reset();
+        for (int s = 0; s < NSRC; s++) enq_in[s] = '0;
+        for (int s = 0; s < NPORTS; s++) begin
+          takeback_req[s] = '0;
+          live_in[s] = '0;
+        end
+        hdr_rd_rsp = '{default: '0};
+        hdr_rd_gnt = '{default: 1'b0};
+        line_rd_rsp = '0;
+        line_rd_gnt = 1'b0;
+        port_state = PORT_OPEN;
+        port_open = 1'b1;
+        link_up = 1'b1;
+        fc_limit_valid = 1'b1;
+        drive_credits();
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        continue;
+      end
+
+      // Stall episode: no transmit ready for longer than the timeout
+      if (!ended && port_state == PORT_OPEN && !stall_episode && cycle % 5000 == 1000) begin
+        stall_episode = 1'b1;
+      end
+      if (stall_episode) begin
+        if (stalled) stall_seen = 1'b1;
+        if (cycle - last_accept > STALL_TIMEOUT + 40 || port_state != PORT_OPEN)
+          stall_episode = 1'b0;
+      end
+      if (stalled) check(cycle - last_accept >= STALL_TIMEOUT - 2, "stall flagged early");
+
+      // Close and reopen
+      if (!ended && port_state == PORT_OPEN && cycle >= next_close && !stall_episode) begin
+        automatic bit contained = $urandom_range(1);
+        automatic bit link_down = contained ? ($urandom_range(2) == 0) : 1'b1;
+        close_port(contained, link_down);
+        $display("egress %s port %0d: close at cycle %0d (contained %0d, link down %0d)", NAME,
+                 PORT, cycle, contained, link_down);
+      end else if (port_state == PORT_CLOSED_STATE) begin
+        if (cycle == close_cycle + 12 && link_up) begin
+          link_up = 1'b0;
+          fc_limit_valid = 1'b0;
+        end
+        if (cycle > close_cycle + 5000) begin
+          check(1'b0, "port did not drain");
+          port_state = PORT_OPEN;
+        end
+        if (drained && cycle > close_cycle + 40 && $urandom_range(3) == 0) begin
+          for (int id = 0; id < t_count; id++)
+          if (t_in_dut[id] && !t_discarded[id] && t_closed[id] && t_enq_cycle[id] < cycle - 3)
+            check(1'b0, $sformatf("drained while TLP %0d is still held", id));
+          port_state = PORT_OPEN;
+          port_open = 1'b1;
+          port_contained = 1'b0;
+          link_up = 1'b1;
+          fc_limit_valid = 1'b1;
+          reset_credits();
+          next_close = cycle + 2000 + $urandom_range(4000);
+          close_bounded = 1'b0;
+        end
+      end
+
+      // End of traffic
+      if (!ended && cycle >= CYCLES) begin
+        ended = 1'b1;
+        generate_on = 1'b0;
+        ready_percent = 100;
+        grant_percent = 100;
+        line_grant_percent = 100;
+        $display("egress %s port %0d: stopping traffic after %0d TLPs", NAME, PORT, t_count);
+      end
+      if (ended && port_state == PORT_OPEN) begin
+        automatic bit settled = 1'b1;
+        for (int id = 0; id < t_count; id++) if (!t_src_done[id]) settled = 1'b0;
+        if (settled && !tx_valid) break;
+      end
+
+      step();
+    end
+
+    final_checks();
+    check(stall_seen, "stall timer never fired");
+    check(n_delivered > 100 && n_closes > 0 && n_taken > 0 && n_nullified > 0,
+          "traffic did not reach every outcome");
+    $display(
+        "egress %s port %0d: %0d TLPs, %0d delivered, %0d nullified, %0d taken back, %0d logged, %0d answered, %0d closes, %0d header wraps, %0d gaps",
+        NAME, PORT, t_count, n_delivered, n_nullified, n_taken, n_logged, n_gen, n_closes, n_wraps,
+        n_gaps);
+    finished = 1'b1;
+  end
+
+endmodule

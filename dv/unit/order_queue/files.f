@@ -1,0 +1,5 @@
+rtl/qps_pkg.sv
+rtl/qps_egress_path_queue.sv
+rtl/qps_order_queue.sv
+dv/unit/order_queue/qps_tb_order_queue_env.sv
+dv/unit/order_queue/tb_order_queue.sv

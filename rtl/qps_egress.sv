@@ -1,0 +1,322 @@
+// Egress port
+
+module qps_egress
+  import qps_pkg::*;
+#(
+    parameter qps_cfg_t CFG = QPS_CFG_STORAGE,
+    parameter int unsigned PORT = 0,
+    parameter type enq_t = qps_enq_t,
+    parameter type takeback_req_t = qps_takeback_req_t,
+    parameter type takeback_rsp_t = qps_takeback_rsp_t,
+    parameter type live_t = qps_live_t,
+    parameter type hdr_rd_req_t = qps_hdr_rd_req_t,
+    parameter type hdr_rd_rsp_t = qps_hdr_rd_rsp_t,
+    parameter type release_t = qps_release_t,
+    parameter type line_ref_t = qps_line_ref_t,
+    parameter type line_rd_rsp_t = qps_line_rd_rsp_t,
+    parameter type gen_req_t = qps_gen_req_t,
+    parameter type log_rec_t = qps_log_rec_t,
+    localparam int unsigned WIDTH = qps_port_width(CFG, PORT),
+    localparam int unsigned NPORTS = qps_num_ports(CFG),
+    localparam int unsigned NSRC = NPORTS + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Transmit to the DLL
+    output logic                    tx_valid,
+    input  logic                    tx_ready,
+    output logic                    tx_sop,
+    output logic                    tx_eop,
+    output logic                    tx_nullify,
+    output logic [       WIDTH-1:0] tx_data,
+    output logic [QPS_DWORDS_W-1:0] tx_dwords,
+    input  logic                    link_up,
+
+    // Partner credits
+    input qps_fc_t     fc_limit,
+    input qps_fc_inf_t fc_inf,
+    input logic        fc_limit_valid,
+
+    // Port state and settings
+    input  logic            port_open,
+    output logic            drained,
+    output logic            stalled,
+    input  qps_snap_t       snap,
+    input  logic      [3:0] link_speed[NPORTS],
+    input  logic      [5:0] link_width[NPORTS],
+
+    // Tokens from every source, take-back from every ingress
+    input  enq_t          enq_in      [  NSRC],
+    input  takeback_req_t takeback_req[NPORTS],
+    output takeback_rsp_t takeback_rsp[NPORTS],
+
+    // Source header stores
+    input  live_t       live_in    [NPORTS],
+    output hdr_rd_req_t hdr_rd_req,
+    input  logic        hdr_rd_gnt [  NSRC],
+    input  hdr_rd_rsp_t hdr_rd_rsp [  NSRC],
+    output release_t    release_out,
+
+    // Line store
+    output line_ref_t    line_rd_req,
+    input  logic         line_rd_gnt,
+    input  line_rd_rsp_t line_rd_rsp,
+    output line_ref_t    line_free,
+
+    // Requests of a closed port, and drop records
+    output gen_req_t gen_req,
+    input  logic     gen_req_ready,
+    output log_rec_t log_rec,
+
+    // Closed by containment, so requests get CPL_CA answers; tie to 0 for UR
+    input logic port_contained
+);
+
+  localparam int unsigned CTX_DEPTH = 4;
+  localparam int unsigned LINE_BUF = 5;
+  localparam int unsigned CTX_W = $clog2(CTX_DEPTH);
+  localparam int unsigned STALL_W = 24;
+
+  // Order queue
+  logic       [QPS_CLASSES-1:0] pop          [NSRC];
+  logic       [QPS_CLASSES-1:0] head_valid   [NSRC];
+  qps_token_t                   head_token   [NSRC] [QPS_CLASSES];
+  logic       [QPS_CLASSES-1:0] head_order_ok[NSRC];
+  logic       [QPS_CLASSES-1:0] head_removed [NSRC];
+  logic                         queue_empty;
+
+  qps_order_queue #(
+      .CFG(CFG),
+      .PORT(PORT),
+      .enq_t(enq_t),
+      .takeback_req_t(takeback_req_t),
+      .takeback_rsp_t(takeback_rsp_t),
+      .token_t(qps_token_t)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enq_in(enq_in),
+      .takeback_req(takeback_req),
+      .takeback_rsp(takeback_rsp),
+      .pop(pop),
+      .head_valid(head_valid),
+      .head_token(head_token),
+      .head_order_ok(head_order_ok),
+      .head_removed(head_removed),
+      .empty(queue_empty)
+  );
+
+  // Open, or closing until everything picked has been unwound
+  logic closed_q;
+  logic open;
+  logic closing;
+  logic fetch_idle;
+
+  assign open = port_open && (!closed_q || fetch_idle);
+  assign closing = !open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_q <= 1'b1;
+      drained  <= 1'b1;
+    end else begin
+      closed_q <= closing;
+      drained  <= !port_open && queue_empty && fetch_idle;
+    end
+  end
+
+  // Scheduler
+  logic                         pick_valid;
+  logic                         pick_drain;
+  logic       [  QPS_SRC_W-1:0] pick_src;
+  qps_class_e                   pick_cls;
+  qps_token_t                   pick_token;
+  logic                         room;
+  logic                         restore_valid;
+  qps_class_e                   restore_cls;
+  logic       [QPS_DCRED_W-1:0] restore_data;
+
+  qps_egress_sched #(
+      .CFG(CFG),
+      .PORT(PORT),
+      .token_t(qps_token_t),
+      .live_t(live_t)
+  ) u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .head_valid(head_valid),
+      .head_token(head_token),
+      .head_order_ok(head_order_ok),
+      .head_removed(head_removed),
+      .pop(pop),
+      .pick_valid(pick_valid),
+      .pick_drain(pick_drain),
+      .pick_src(pick_src),
+      .pick_cls(pick_cls),
+      .pick_token(pick_token),
+      .open(open),
+      .closing(closing),
+      .room(room),
+      .live_in(live_in),
+      .link_speed(link_speed),
+      .link_width(link_width),
+      .weights(snap[PORT].arb_weight),
+      .fc_limit(fc_limit),
+      .fc_inf(fc_inf),
+      .fc_limit_valid(fc_limit_valid),
+      .restore_valid(restore_valid),
+      .restore_cls(restore_cls),
+      .restore_data(restore_data)
+  );
+
+  // Fetch and beat control
+  logic                     beat_load;
+  logic                     beat_sop;
+  logic                     beat_eop;
+  logic                     beat_nullify;
+  logic                     beat_first;
+  logic                     beat_half;
+  logic                     beat_use_line;
+  logic                     beat_use_inline;
+  logic                     beat_hdr4;
+  logic                     beat_line_done;
+  logic [ QPS_DWORDS_W-1:0] beat_dwords;
+  logic [        CTX_W-1:0] beat_ctx;
+  logic [ QPS_HDR_BITS-1:0] beat_hdr;
+  logic [             31:0] beat_inline;
+  logic [QPS_LINE_BITS-1:0] beat_line;
+  logic                     beat_ready;
+  logic                     accept;
+  logic                     accept_eop;
+  logic                     accept_nullify;
+  logic [        CTX_W-1:0] accept_ctx;
+
+  qps_egress_fetch #(
+      .CFG(CFG),
+      .PORT(PORT),
+      .CTX_DEPTH(CTX_DEPTH),
+      .LINE_BUF(LINE_BUF),
+      .token_t(qps_token_t),
+      .live_t(live_t),
+      .hdr_rd_req_t(hdr_rd_req_t),
+      .hdr_rd_rsp_t(hdr_rd_rsp_t),
+      .release_t(release_t),
+      .line_ref_t(line_ref_t),
+      .line_rd_rsp_t(line_rd_rsp_t),
+      .gen_req_t(gen_req_t),
+      .log_rec_t(log_rec_t)
+  ) u_fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pick_valid(pick_valid),
+      .pick_drain(pick_drain),
+      .pick_src(pick_src),
+      .pick_cls(pick_cls),
+      .pick_token(pick_token),
+      .room(room),
+      .open(open),
+      .closing(closing),
+      .contain_ca(port_contained && snap[PORT].contain_cpl_ca),
+      .idle(fetch_idle),
+      .live_in(live_in),
+      .hdr_rd_req(hdr_rd_req),
+      .hdr_rd_gnt(hdr_rd_gnt),
+      .hdr_rd_rsp(hdr_rd_rsp),
+      .release_out(release_out),
+      .line_rd_req(line_rd_req),
+      .line_rd_gnt(line_rd_gnt),
+      .line_rd_rsp(line_rd_rsp),
+      .line_free(line_free),
+      .beat_load(beat_load),
+      .beat_sop(beat_sop),
+      .beat_eop(beat_eop),
+      .beat_nullify(beat_nullify),
+      .beat_first(beat_first),
+      .beat_half(beat_half),
+      .beat_use_line(beat_use_line),
+      .beat_use_inline(beat_use_inline),
+      .beat_hdr4(beat_hdr4),
+      .beat_line_done(beat_line_done),
+      .beat_dwords(beat_dwords),
+      .beat_ctx(beat_ctx),
+      .beat_hdr(beat_hdr),
+      .beat_inline(beat_inline),
+      .beat_line(beat_line),
+      .beat_ready(beat_ready),
+      .tx_busy(tx_valid),
+      .accept(accept),
+      .accept_eop(accept_eop),
+      .accept_nullify(accept_nullify),
+      .accept_ctx(accept_ctx),
+      .link_up(link_up),
+      .restore_valid(restore_valid),
+      .restore_cls(restore_cls),
+      .restore_data(restore_data),
+      .gen_req(gen_req),
+      .gen_req_ready(gen_req_ready),
+      .log_rec(log_rec)
+  );
+
+  qps_egress_beat #(
+      .WIDTH(WIDTH),
+      .CTX_W(CTX_W)
+  ) u_beat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(beat_load),
+      .load_sop(beat_sop),
+      .load_eop(beat_eop),
+      .load_nullify(beat_nullify),
+      .load_first(beat_first),
+      .load_half(beat_half),
+      .load_use_line(beat_use_line),
+      .load_use_inline(beat_use_inline),
+      .load_hdr4(beat_hdr4),
+      .load_line_done(beat_line_done),
+      .load_dwords(beat_dwords),
+      .load_ctx(beat_ctx),
+      .hdr(beat_hdr),
+      .inline_dw(beat_inline),
+      .line(beat_line),
+      .ready(beat_ready),
+      .tx_valid(tx_valid),
+      .tx_ready(tx_ready),
+      .tx_sop(tx_sop),
+      .tx_eop(tx_eop),
+      .tx_nullify(tx_nullify),
+      .tx_data(tx_data),
+      .tx_dwords(tx_dwords),
+      .accept(accept),
+      .accept_eop(accept_eop),
+      .accept_nullify(accept_nullify),
+      .accept_ctx(accept_ctx)
+  );
+
+  // Stall timer: open, something queued and no beat accepted
+  logic [STALL_W-1:0] stall_count;
+  logic [STALL_W-1:0] stall_limit;
+  logic               waiting;
+
+  assign stall_limit = snap[PORT].stall_timeout;
+  assign waiting = open && !(queue_empty && fetch_idle) && !accept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_count <= '0;
+      stalled <= 1'b0;
+    end else begin
+      if (!waiting) stall_count <= '0;
+      else if (stall_count != '1) stall_count <= stall_count + 1'b1;
+      stalled <= stall_limit != '0 && waiting && stall_count + 1'b1 >= stall_limit;
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(port_open) |-> drained)
+  else $error("qps_egress: port reopened before the egress drained");
+  assert property (@(posedge clk) disable iff (!rst_n) beat_load && beat_sop |-> open)
+  else $error("qps_egress: TLP started on a closed port");
+`endif
+
+endmodule

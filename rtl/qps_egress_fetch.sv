@@ -1,0 +1,693 @@
+// Egress fetch, beat control and unwind
+
+module qps_egress_fetch
+  import qps_pkg::*;
+#(
+    parameter qps_cfg_t CFG = QPS_CFG_STORAGE,
+    parameter int unsigned PORT = 0,
+    parameter int unsigned CTX_DEPTH = 4,
+    parameter int unsigned LINE_BUF = 4,
+    parameter type token_t = qps_token_t,
+    parameter type live_t = qps_live_t,
+    parameter type hdr_rd_req_t = qps_hdr_rd_req_t,
+    parameter type hdr_rd_rsp_t = qps_hdr_rd_rsp_t,
+    parameter type release_t = qps_release_t,
+    parameter type line_ref_t = qps_line_ref_t,
+    parameter type line_rd_rsp_t = qps_line_rd_rsp_t,
+    parameter type gen_req_t = qps_gen_req_t,
+    parameter type log_rec_t = qps_log_rec_t,
+    localparam int unsigned WIDTH = qps_port_width(CFG, PORT),
+    localparam int unsigned NPORTS = qps_num_ports(CFG),
+    localparam int unsigned NSRC = NPORTS + 1,
+    localparam int unsigned CTX_W = $clog2(CTX_DEPTH)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Picked tokens
+    input  logic                       pick_valid,
+    input  logic                       pick_drain,
+    input  logic       [QPS_SRC_W-1:0] pick_src,
+    input  qps_class_e                 pick_cls,
+    input  token_t                     pick_token,
+    output logic                       room,
+
+    // Mode
+    input  logic open,
+    input  logic closing,
+    input  logic contain_ca,
+    output logic idle,
+
+    // Source header stores
+    input  live_t       live_in    [NPORTS],
+    output hdr_rd_req_t hdr_rd_req,
+    input  logic        hdr_rd_gnt [  NSRC],
+    input  hdr_rd_rsp_t hdr_rd_rsp [  NSRC],
+    output release_t    release_out,
+
+    // Line store
+    output line_ref_t    line_rd_req,
+    input  logic         line_rd_gnt,
+    input  line_rd_rsp_t line_rd_rsp,
+    output line_ref_t    line_free,
+
+    // Beat assembly
+    output logic                     beat_load,
+    output logic                     beat_sop,
+    output logic                     beat_eop,
+    output logic                     beat_nullify,
+    output logic                     beat_first,
+    output logic                     beat_half,
+    output logic                     beat_use_line,
+    output logic                     beat_use_inline,
+    output logic                     beat_hdr4,
+    output logic                     beat_line_done,
+    output logic [ QPS_DWORDS_W-1:0] beat_dwords,
+    output logic [        CTX_W-1:0] beat_ctx,
+    output logic [ QPS_HDR_BITS-1:0] beat_hdr,
+    output logic [             31:0] beat_inline,
+    output logic [QPS_LINE_BITS-1:0] beat_line,
+    input  logic                     beat_ready,
+    input  logic                     tx_busy,
+    input  logic                     accept,
+    input  logic                     accept_eop,
+    input  logic                     accept_nullify,
+    input  logic [        CTX_W-1:0] accept_ctx,
+    input  logic                     link_up,
+
+    // Credits to restore
+    output logic                         restore_valid,
+    output qps_class_e                   restore_cls,
+    output logic       [QPS_DCRED_W-1:0] restore_data,
+
+    // Closed port
+    output gen_req_t gen_req,
+    input  logic     gen_req_ready,
+    output log_rec_t log_rec
+);
+
+  localparam int unsigned GEN = NSRC - 1;
+  localparam int unsigned SRC_IDX_W = $clog2(NSRC);
+  localparam int unsigned PORT_IDX_W = $clog2(NPORTS);
+  localparam int unsigned PTR_W = CTX_W + 1;
+  localparam int unsigned BEAT_DWORDS = WIDTH / 32;
+  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_DWORDS);
+  localparam int unsigned BEAT_CNT_W = 5;
+  localparam int unsigned LB_COUNT_W = $clog2(LINE_BUF + 1);
+  localparam logic [QPS_PORT_W-1:0] GEN_LOG_PORT = '1;
+
+  typedef struct packed {
+    logic [QPS_SRC_W-1:0]                         src;
+    qps_class_e                                   cls;
+    token_t                                       token;
+    logic                                         drain;
+    logic                                         hdr_granted;
+    logic                                         hdr_valid;
+    logic                                         seen;
+    logic                                         hdr4;
+    logic                                         inline_body;
+    logic                                         cfg_write;
+    logic [BEAT_CNT_W-1:0]                        beats;
+    logic [QPS_DWORDS_W-1:0]                      last_dwords;
+    logic                                         tail_seen;
+    qps_tail_e                                    state;
+    logic [QPS_LCOUNT_W-1:0]                      count;
+    logic [QPS_MAX_TLP_LINES-1:0][QPS_LINE_W-1:0] lines;
+    logic [QPS_LCOUNT_W-1:0]                      issued;
+    logic [QPS_LCOUNT_W-1:0]                      responded;
+    logic [QPS_LCOUNT_W-1:0]                      consumed;
+    logic [QPS_LCOUNT_W-1:0]                      freed;
+    logic                                         done;
+    logic                                         lost;
+  } ctx_t;
+
+  typedef struct packed {
+    logic [QPS_LINE_BITS-1:0] data;
+    logic [CTX_W-1:0]         ctx;
+  } lb_entry_t;
+
+  // The wrap bit of a ring pointer only tells full from empty
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CTX_W-1:0] slot(logic [PTR_W-1:0] ptr);
+    return ptr[CTX_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic bad_state(qps_tail_e state);
+    return state != QPS_TAIL_OPEN && state != QPS_TAIL_GOOD;
+  endfunction
+
+  // Context ring
+  logic [   CTX_DEPTH-1:0] ctx_valid;
+  ctx_t                    ctx            [CTX_DEPTH];
+  logic [QPS_HDR_BITS-1:0] ctx_hdr        [CTX_DEPTH];
+  logic [            31:0] ctx_inline     [CTX_DEPTH];
+  logic [       PTR_W-1:0] alloc_ptr;
+  logic [       PTR_W-1:0] head_ptr;
+  logic [       PTR_W-1:0] hdr_ptr;
+  logic [       PTR_W-1:0] fetch_ptr;
+  logic [       PTR_W-1:0] build_ptr;
+  logic                    retire;
+  logic [       PTR_W-1:0] alloc_ptr_next;
+  logic [       PTR_W-1:0] head_ptr_next;
+
+  assign alloc_ptr_next = alloc_ptr + PTR_W'(pick_valid);
+  assign head_ptr_next  = head_ptr + PTR_W'(retire);
+
+  // Header read requests, one outstanding grant per cycle
+  logic                             hreq_valid;
+  logic        [     QPS_SRC_W-1:0] hreq_store;
+  logic        [   QPS_ENTRY_W-1:0] hreq_entry;
+  logic        [         CTX_W-1:0] hreq_ctx;
+  logic                             hdr_grant;
+  logic                             hdr_load;
+  logic                             hdr_pending;
+  logic        [QPS_HDR_RD_LAT-1:0] hpipe_valid;
+  logic        [         CTX_W-1:0] hpipe_ctx   [QPS_HDR_RD_LAT];
+  logic                             hrsp_now;
+  logic        [         CTX_W-1:0] hrsp_ctx;
+  hdr_rd_rsp_t                      hrsp;
+
+  assign hdr_grant = hreq_valid && (32'(hreq_store) < NSRC) && hdr_rd_gnt[SRC_IDX_W'(hreq_store)];
+  assign hdr_pending = hdr_ptr != alloc_ptr;
+  assign hdr_load = (!hreq_valid || hdr_grant) && (hdr_pending || pick_valid);
+  assign hrsp_now = hpipe_valid[QPS_HDR_RD_LAT-1];
+  assign hrsp_ctx = hpipe_ctx[QPS_HDR_RD_LAT-1];
+  assign hrsp = hdr_rd_rsp[SRC_IDX_W'(ctx[hrsp_ctx].src)];
+
+  always_comb begin
+    hdr_rd_req = '0;
+    hdr_rd_req.valid = hreq_valid;
+    hdr_rd_req.store = hreq_store;
+    hdr_rd_req.entry = hreq_entry;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hreq_valid <= 1'b0;
+      hreq_store <= '0;
+      hreq_entry <= '0;
+      hreq_ctx <= '0;
+      hpipe_valid <= '0;
+      hpipe_ctx <= '{default: '0};
+    end else begin
+      if (hdr_load) begin
+        hreq_valid <= 1'b1;
+        hreq_ctx   <= slot(hdr_ptr);
+        if (hdr_pending) begin
+          hreq_store <= ctx[slot(hdr_ptr)].src;
+          hreq_entry <= ctx[slot(hdr_ptr)].token.entry;
+        end else begin
+          hreq_store <= pick_src;
+          hreq_entry <= pick_token.entry;
+        end
+      end else if (hdr_grant) begin
+        hreq_valid <= 1'b0;
+      end
+      hpipe_valid  <= {hpipe_valid[QPS_HDR_RD_LAT-2:0], hdr_grant};
+      hpipe_ctx[0] <= hreq_ctx;
+      for (int k = 1; k < QPS_HDR_RD_LAT; k++) hpipe_ctx[k] <= hpipe_ctx[k-1];
+    end
+  end
+
+  // Header fields needed by the beat stage
+  logic [QPS_HDR_BITS-1:0] rsp_hdr;
+  logic                    rsp_hdr4;
+  logic [            11:0] rsp_body;
+  logic [            11:0] rsp_total;
+  logic [  BEAT_CNT_W-1:0] rsp_beats;
+  logic [QPS_DWORDS_W-1:0] rsp_last;
+  logic                    rsp_cfg_write;
+
+  always_comb begin
+    rsp_hdr = hrsp.hdr.hdr;
+    rsp_hdr4 = qps_hdr_is_4dw(rsp_hdr);
+    rsp_body = {1'b0, qps_hdr_payload_dw(rsp_hdr)} + 12'(qps_hdr_td(rsp_hdr));
+    rsp_total = rsp_body + (rsp_hdr4 ? 12'd4 : 12'd3);
+    rsp_beats = BEAT_CNT_W'((rsp_total + 12'(BEAT_DWORDS - 1)) >> BEAT_SHIFT);
+    rsp_last = QPS_DWORDS_W'(((rsp_total - 12'd1) & 12'(BEAT_DWORDS - 1)) + 12'd1);
+    rsp_cfg_write = qps_hdr_has_data(rsp_hdr) &&
+        (qps_hdr_type(rsp_hdr) == 5'b00100 || qps_hdr_type(rsp_hdr) == 5'b00101 ||
+         qps_hdr_type(rsp_hdr) == 5'b00010);
+  end
+
+  // Live-context snoop from the header grant until the tail is final
+  logic  [CTX_DEPTH-1:0] snoop_hit;
+  live_t                 snoop_live[CTX_DEPTH];
+
+  always_comb begin
+    for (int i = 0; i < CTX_DEPTH; i++) begin
+      snoop_live[i] = live_in[(32'(ctx[i].src)<NPORTS)?PORT_IDX_W'(ctx[i].src) : '0];
+      snoop_hit[i] = ctx_valid[i] && 32'(ctx[i].src) < NPORTS && !ctx[i].tail_seen
+          && (ctx[i].hdr_granted || (hdr_grant && hreq_ctx == CTX_W'(i)))
+          && snoop_live[i].active && snoop_live[i].entry == ctx[i].token.entry;
+    end
+  end
+
+  // Line reads with lookahead
+  logic                      lreq_valid;
+  logic [    QPS_LINE_W-1:0] lreq_line;
+  logic [         CTX_W-1:0] lreq_ctx;
+  logic [    LB_COUNT_W-1:0] lb_used;
+  logic [QPS_BUF_RD_LAT-1:0] lpipe_valid;
+  logic [         CTX_W-1:0] lpipe_ctx     [QPS_BUF_RD_LAT];
+  logic [    QPS_LINE_W-1:0] lpipe_line    [QPS_BUF_RD_LAT];
+  logic                      line_grant;
+  logic                      fetch_exists;
+  logic                      fetch_skip;
+  logic                      fetch_issue;
+  logic                      fetch_advance;
+  logic [         CTX_W-1:0] fetch_ctx;
+  logic                      lrsp_now;
+  logic [         CTX_W-1:0] lrsp_ctx;
+  logic                      free_now;
+
+  assign line_grant = lreq_valid && line_rd_gnt;
+  assign fetch_ctx = slot(fetch_ptr);
+  assign fetch_exists = fetch_ptr != alloc_ptr;
+  assign lrsp_now = lpipe_valid[QPS_BUF_RD_LAT-1];
+  assign lrsp_ctx = lpipe_ctx[QPS_BUF_RD_LAT-1];
+
+  always_comb begin
+    // Each stage reads only some fields of its context
+    /* verilator lint_off UNUSEDSIGNAL */
+    ctx_t fc;
+    /* verilator lint_on UNUSEDSIGNAL */
+    fc = ctx[fetch_ctx];
+    fetch_skip = fc.issued == fc.token.lines || fc.done || fc.drain ||
+        (fc.tail_seen && bad_state(fc.state));
+    fetch_issue = open && fetch_exists && !fetch_skip && fc.issued < fc.count
+        && lb_used < LB_COUNT_W'(LINE_BUF) && (!lreq_valid || line_grant);
+    fetch_advance = fetch_exists
+        && (fetch_skip || (fetch_issue && fc.issued + 1'b1 == fc.token.lines));
+    free_now = lrsp_now && !ctx[lrsp_ctx].done && !ctx[lrsp_ctx].token.shared
+        && ctx[lrsp_ctx].cls != QPS_CLS_NP;
+  end
+
+  always_comb begin
+    line_rd_req = '0;
+    line_rd_req.valid = lreq_valid;
+    line_rd_req.line = lreq_line;
+  end
+
+  // Line buffer
+  lb_entry_t                          lb_head;
+  logic                               lb_empty;
+  logic                               lb_pop;
+  logic                               lb_discard;
+  logic                               build_pop;
+  logic                               lb_full;
+  logic      [$clog2(LINE_BUF+1)-1:0] lb_count;
+
+  assign lb_discard = !lb_empty && ctx[lb_head.ctx].done;
+  assign lb_pop = lb_discard || build_pop;
+
+  qps_fifo #(
+      .data_t(lb_entry_t),
+      .DEPTH (LINE_BUF)
+  ) u_line_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(lrsp_now),
+      .push_data('{data: line_rd_rsp.data, ctx: lrsp_ctx}),
+      .pop(lb_pop),
+      .head(lb_head),
+      .empty(lb_empty),
+      .full(lb_full),
+      .count(lb_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lreq_valid <= 1'b0;
+      lreq_line <= '0;
+      lreq_ctx <= '0;
+      lb_used <= '0;
+      lpipe_valid <= '0;
+      lpipe_ctx <= '{default: '0};
+      lpipe_line <= '{default: '0};
+      line_free <= '0;
+    end else begin
+      if (fetch_issue) begin
+        lreq_valid <= 1'b1;
+        lreq_line  <= ctx[fetch_ctx].lines[ctx[fetch_ctx].issued];
+        lreq_ctx   <= fetch_ctx;
+      end else if (line_grant) begin
+        lreq_valid <= 1'b0;
+      end
+      lb_used <= lb_used + LB_COUNT_W'(fetch_issue) - LB_COUNT_W'(lb_pop);
+      lpipe_valid <= {lpipe_valid[QPS_BUF_RD_LAT-2:0], line_grant};
+      lpipe_ctx[0] <= lreq_ctx;
+      lpipe_line[0] <= lreq_line;
+      for (int k = 1; k < QPS_BUF_RD_LAT; k++) begin
+        lpipe_ctx[k]  <= lpipe_ctx[k-1];
+        lpipe_line[k] <= lpipe_line[k-1];
+      end
+      line_free <= '0;
+      line_free.valid <= free_now;
+      line_free.line <= lpipe_line[QPS_BUF_RD_LAT-1];
+    end
+  end
+
+  // Beat stage
+  logic [BEAT_CNT_W-1:0] beat_idx;
+  logic                  build_started;
+  logic [     CTX_W-1:0] build_ctx;
+  logic                  build_exists;
+  logic                  build_advance;
+  logic                  build_release;
+  logic                  deliver;
+  logic                  deliver_miss;
+  logic                  release_busy;
+
+  assign build_ctx = slot(build_ptr);
+  assign build_exists = build_ptr != alloc_ptr;
+
+  // Delivered only if link_up was high at the eop handshake
+  assign deliver = accept && accept_eop && !accept_nullify && link_up && !ctx[accept_ctx].lost;
+  assign deliver_miss = accept && !accept_nullify && !link_up;
+  assign release_busy = deliver;
+
+  always_comb begin
+    // Each stage reads only some fields of its context
+    /* verilator lint_off UNUSEDSIGNAL */
+    ctx_t bc;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [BEAT_CNT_W-1:0] chunk;
+    logic last;
+    logic need_line;
+    logic line_ok;
+    logic tail_ok;
+    logic bad;
+    bc = ctx[build_ctx];
+    chunk = (WIDTH == QPS_LINE_BITS) ? beat_idx : (beat_idx >> 1);
+    last = beat_idx == bc.beats - 1'b1;
+    need_line = chunk < BEAT_CNT_W'(bc.token.lines);
+    line_ok = !need_line || (!lb_empty && lb_head.ctx == build_ctx);
+    tail_ok = !last || (bc.tail_seen && bc.state == QPS_TAIL_GOOD);
+    bad = bc.tail_seen && bad_state(bc.state);
+
+    beat_load = 1'b0;
+    beat_sop = beat_idx == '0;
+    beat_eop = last;
+    beat_nullify = 1'b0;
+    beat_first = chunk == '0;
+    beat_half = (WIDTH != QPS_LINE_BITS) && beat_idx[0];
+    beat_use_line = need_line;
+    beat_use_inline = chunk == '0 && bc.inline_body;
+    beat_hdr4 = bc.hdr4;
+    beat_line_done = need_line && ((WIDTH == QPS_LINE_BITS) || beat_idx[0] || last);
+    beat_dwords = last ? bc.last_dwords : QPS_DWORDS_W'(BEAT_DWORDS);
+    beat_ctx = build_ctx;
+    beat_hdr = ctx_hdr[build_ctx];
+    beat_inline = ctx_inline[build_ctx];
+    beat_line = lb_head.data;
+    build_pop = 1'b0;
+    build_advance = 1'b0;
+    build_release = 1'b0;
+
+    if (open && build_exists && bc.hdr_valid && !bc.done) begin
+      if (bad) begin
+        // End a started TLP with a nullified beat and give the entry back at once
+        // An ungranted line read still names the entry, so wait for its grant
+        if ((!build_started || beat_ready) && !release_busy
+            && !(lreq_valid && lreq_ctx == build_ctx)) begin
+          beat_load = build_started;
+          beat_sop = 1'b0;
+          beat_eop = 1'b1;
+          beat_nullify = 1'b1;
+          beat_line_done = 1'b0;
+          beat_dwords = QPS_DWORDS_W'(BEAT_DWORDS);
+          build_advance = 1'b1;
+          build_release = 1'b1;
+        end
+      end else if (line_ok && tail_ok && beat_ready) begin
+        beat_load = 1'b1;
+        build_pop = beat_line_done;
+        build_advance = last;
+      end
+    end else if (closing && build_started && beat_ready) begin
+      // Close the framing of the TLP in progress; the unwind gives it back
+      beat_load = 1'b1;
+      beat_sop = 1'b0;
+      beat_eop = 1'b1;
+      beat_nullify = 1'b1;
+      beat_line_done = 1'b0;
+      beat_dwords = QPS_DWORDS_W'(BEAT_DWORDS);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_idx <= '0;
+      build_started <= 1'b0;
+    end else if (build_advance || (closing && build_started && beat_load)) begin
+      beat_idx <= '0;
+      build_started <= 1'b0;
+    end else if (beat_load) begin
+      beat_idx <= beat_idx + 1'b1;
+      build_started <= 1'b1;
+    end
+  end
+
+  // Unwind of a closed port, one context per cycle from the oldest
+  logic [CTX_W-1:0] head_ctx;
+  logic             head_exists;
+  logic             unwind;
+  logic             unwind_gen;
+  logic             unwind_log;
+  logic             gen_busy;
+  logic             tx_idle;
+
+  assign head_ctx = slot(head_ptr);
+  assign head_exists = head_ptr != alloc_ptr;
+  assign gen_busy = gen_req.valid && !gen_req_ready;
+  assign tx_idle = !tx_busy && !build_started;
+
+  // Every request goes to the generator, which waits for its tail
+  always_comb begin
+    // Each stage reads only some fields of its context
+    /* verilator lint_off UNUSEDSIGNAL */
+    ctx_t hc;
+    /* verilator lint_on UNUSEDSIGNAL */
+    hc = ctx[head_ctx];
+    unwind = closing && tx_idle && head_exists && !hc.done && hc.hdr_valid
+        && hc.issued == hc.responded && !gen_busy;
+    unwind_gen = unwind && hc.cls == QPS_CLS_NP;
+    unwind_log = unwind && !unwind_gen && hc.tail_seen && hc.state == QPS_TAIL_GOOD
+        && !hc.token.shared;
+    retire = head_exists && hc.done && hc.consumed == hc.issued;
+  end
+
+  // Release, restore, answer and record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_out <= '0;
+      restore_valid <= 1'b0;
+      restore_cls <= QPS_CLS_P;
+      restore_data <= '0;
+      gen_req <= '0;
+      log_rec <= '0;
+    end else begin
+      release_out <= '0;
+      if (deliver) begin
+        release_out.valid <= 1'b1;
+        release_out.store <= ctx[accept_ctx].src;
+        release_out.entry <= ctx[accept_ctx].token.entry;
+        release_out.freed <= ctx[accept_ctx].freed;
+      end else if (build_release) begin
+        release_out.valid <= 1'b1;
+        release_out.store <= ctx[build_ctx].src;
+        release_out.entry <= ctx[build_ctx].token.entry;
+        release_out.freed <= ctx[build_ctx].freed
+            + QPS_LCOUNT_W'(free_now && lrsp_ctx == build_ctx);
+      end else if (unwind && !unwind_gen) begin
+        release_out.valid <= 1'b1;
+        release_out.store <= ctx[head_ctx].src;
+        release_out.entry <= ctx[head_ctx].token.entry;
+        release_out.freed <= ctx[head_ctx].freed;
+        release_out.abandoned <= !ctx[head_ctx].tail_seen;
+      end
+
+      restore_valid <= 1'b0;
+      if (build_release && !ctx[build_ctx].drain) begin
+        restore_valid <= 1'b1;
+        restore_cls   <= ctx[build_ctx].cls;
+        restore_data  <= ctx[build_ctx].token.data_credits;
+      end else if (unwind && !ctx[head_ctx].drain) begin
+        restore_valid <= 1'b1;
+        restore_cls   <= ctx[head_ctx].cls;
+        restore_data  <= ctx[head_ctx].token.data_credits;
+      end
+
+      if (unwind_gen) begin
+        gen_req <= '0;
+        gen_req.valid <= 1'b1;
+        gen_req.src <= QPS_PORT_W'(ctx[head_ctx].src);
+        gen_req.entry <= ctx[head_ctx].token.entry;
+        gen_req.status <= contain_ca ? QPS_CPL_CA : QPS_CPL_UR;
+        gen_req.passes_posted <= ctx[head_ctx].cfg_write;
+      end else if (gen_req_ready) begin
+        gen_req.valid <= 1'b0;
+      end
+
+      log_rec <= '0;
+      if (unwind_log) begin
+        log_rec.valid <= 1'b1;
+        log_rec.port <= (32'(ctx[head_ctx].src) == GEN) ? GEN_LOG_PORT
+            : QPS_PORT_W'(ctx[head_ctx].src);
+        log_rec.reason <= QPS_RSN_PORT_CLOSED;
+        log_rec.hdr <= ctx_hdr[head_ctx];
+      end
+    end
+  end
+
+  // Context state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_valid <= '0;
+      for (int i = 0; i < CTX_DEPTH; i++) ctx[i] <= '0;
+    end else begin
+      for (int i = 0; i < CTX_DEPTH; i++) begin
+        if (pick_valid && slot(alloc_ptr) == CTX_W'(i)) begin
+          ctx_valid[i] <= 1'b1;
+          ctx[i] <= '0;
+          ctx[i].src <= pick_src;
+          ctx[i].cls <= pick_cls;
+          ctx[i].token <= pick_token;
+          ctx[i].drain <= pick_drain;
+          ctx[i].state <= QPS_TAIL_OPEN;
+        end else begin
+          if (hdr_grant && hreq_ctx == CTX_W'(i)) ctx[i].hdr_granted <= 1'b1;
+
+          if (snoop_hit[i]) begin
+            ctx[i].seen <= 1'b1;
+            ctx[i].count <= snoop_live[i].count;
+            ctx[i].lines <= snoop_live[i].lines;
+            ctx[i].state <= snoop_live[i].state;
+            ctx[i].tail_seen <= snoop_live[i].state != QPS_TAIL_OPEN;
+          end
+
+          if (hrsp_now && hrsp_ctx == CTX_W'(i)) begin
+            ctx[i].hdr_valid <= 1'b1;
+            ctx[i].hdr4 <= rsp_hdr4;
+            ctx[i].beats <= rsp_beats;
+            ctx[i].last_dwords <= rsp_last;
+            ctx[i].inline_body <= ctx[i].token.lines == '0 && rsp_body == 12'd1;
+            ctx[i].cfg_write <= rsp_cfg_write;
+            if (32'(ctx[i].src) == GEN) begin
+              // Generator entries are complete when enqueued
+              ctx[i].tail_seen <= 1'b1;
+              ctx[i].state <= QPS_TAIL_GOOD;
+              ctx[i].count <= '0;
+            end else if (hrsp.final_valid && !ctx[i].tail_seen) begin
+              ctx[i].tail_seen <= 1'b1;
+              ctx[i].state <= hrsp.lines.state;
+              ctx[i].count <= hrsp.lines.count;
+              ctx[i].lines <= hrsp.lines.lines;
+            end
+          end
+
+          if (fetch_issue && fetch_ctx == CTX_W'(i)) ctx[i].issued <= ctx[i].issued + 1'b1;
+          if (lrsp_now && lrsp_ctx == CTX_W'(i)) begin
+            ctx[i].responded <= ctx[i].responded + 1'b1;
+            if (free_now) ctx[i].freed <= ctx[i].freed + 1'b1;
+          end
+          if (lb_pop && lb_head.ctx == CTX_W'(i)) ctx[i].consumed <= ctx[i].consumed + 1'b1;
+
+          if ((deliver && accept_ctx == CTX_W'(i)) || (build_release && build_ctx == CTX_W'(i))
+              || (unwind && head_ctx == CTX_W'(i)))
+            ctx[i].done <= 1'b1;
+          if (deliver_miss && accept_ctx == CTX_W'(i)) ctx[i].lost <= 1'b1;
+
+          if (retire && head_ctx == CTX_W'(i)) ctx_valid[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < CTX_DEPTH; i++) begin
+      if (hrsp_now && hrsp_ctx == CTX_W'(i)) begin
+        ctx_hdr[i] <= hrsp.hdr.hdr;
+        ctx_inline[i] <= hrsp.hdr.inline_dw;
+      end
+    end
+  end
+
+  // Ring pointers; a pointer resting on a retiring context moves with the head
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ptr <= '0;
+      head_ptr <= '0;
+      hdr_ptr <= '0;
+      fetch_ptr <= '0;
+      build_ptr <= '0;
+      room <= 1'b0;
+    end else begin
+      alloc_ptr <= alloc_ptr_next;
+      head_ptr  <= head_ptr_next;
+      if (hdr_load || (retire && hdr_ptr == head_ptr)) hdr_ptr <= hdr_ptr + 1'b1;
+      if (fetch_advance || (retire && fetch_ptr == head_ptr)) fetch_ptr <= fetch_ptr + 1'b1;
+      if (build_advance || (retire && build_ptr == head_ptr)) build_ptr <= build_ptr + 1'b1;
+      room <= (alloc_ptr_next - head_ptr_next) < PTR_W'(CTX_DEPTH);
+    end
+  end
+
+  assign idle = (head_ptr == alloc_ptr) && !tx_busy && !gen_req.valid;
+
+`ifndef SYNTHESIS
+  logic [PTR_W-1:0] ring_count;
+  assign ring_count = alloc_ptr - head_ptr;
+
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> ring_count < PTR_W'(CTX_DEPTH))
+  else $error("qps_egress_fetch: pick into a full ring");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hrsp_now |-> hrsp.valid && 32'(hrsp.reader) == PORT)
+  else $error("qps_egress_fetch: header response missing");
+  assert property (@(posedge clk) disable iff (!rst_n) lrsp_now |-> line_rd_rsp.valid)
+  else $error("qps_egress_fetch: line response missing");
+  assert property (@(posedge clk) disable iff (!rst_n) !lrsp_now |-> !line_rd_rsp.valid)
+  else $error("qps_egress_fetch: line response without a read");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hrsp_now && !hrsp.final_valid && 32'(ctx[hrsp_ctx].src) != GEN |->
+      ctx[hrsp_ctx].seen || snoop_hit[hrsp_ctx])
+  else $error("qps_egress_fetch: tail not recorded and entry not live at the grant");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hrsp_now && 32'(ctx[hrsp_ctx].src) == GEN |-> ctx[hrsp_ctx].token.lines == '0)
+  else $error("qps_egress_fetch: generator TLP with lines");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hrsp_now && ctx[hrsp_ctx].token.lines == '0 |-> rsp_body <= 12'd1)
+  else $error("qps_egress_fetch: body without lines");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hrsp_now && ctx[hrsp_ctx].token.lines != '0 |->
+      ctx[hrsp_ctx].token.lines == qps_payload_lines(
+      qps_hdr_payload_dw(rsp_hdr), qps_hdr_td(rsp_hdr)
+  ))
+  else $error("qps_egress_fetch: token line count does not match the header");
+  assert property (@(posedge clk) disable iff (!rst_n) lrsp_now |-> !lb_full)
+  else $error("qps_egress_fetch: line buffer full at a response");
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(lb_count) <= 32'(lb_used))
+  else $error("qps_egress_fetch: line buffer holds more than was read");
+  assert property (@(posedge clk) disable iff (!rst_n) lb_used <= LB_COUNT_W'(LINE_BUF))
+  else $error("qps_egress_fetch: line lookahead overrun");
+  assert property (@(posedge clk) disable iff (!rst_n) gen_req.valid && !gen_req_ready |=> gen_req.valid && $stable(
+      gen_req
+  ))
+  else $error("qps_egress_fetch: generator request changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n) !(deliver && build_release))
+  else $error("qps_egress_fetch: two releases in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) accept && accept_eop && !accept_nullify |-> !ctx[accept_ctx].done)
+  else $error("qps_egress_fetch: eop of a context already ended");
+  for (genvar i = 0; i < CTX_DEPTH; i++) begin : g_ctx_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_valid[i] |-> ctx[i].freed <= ctx[i].responded && ctx[i].responded <= ctx[i].issued
+        && ctx[i].consumed <= ctx[i].responded && ctx[i].issued <= ctx[i].token.lines)
+    else $error("qps_egress_fetch: line counters out of order");
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_valid[i] && (ctx[i].token.shared || ctx[i].cls == QPS_CLS_NP) |-> ctx[i].freed == '0)
+    else $error("qps_egress_fetch: line freed for a shared token or a request");
+  end
+`endif
+
+endmodule
