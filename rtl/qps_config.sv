@@ -37,9 +37,7 @@ module qps_config
     // Interrupt messages
     output msg_req_t msg_req,
     input  logic     msg_req_ready,
-
-    // Bus Number field of the request on cfg_req, and the bus each bridge captured
-    input  logic [       7:0]      cfg_bus,
+    // Bus each bridge captured from its last Type 0 configuration write
     output logic [NPORTS-1:0][7:0] bridge_bus,
 
     // Status bits set by other units, one pulse per event
@@ -61,10 +59,7 @@ module qps_config
   localparam int unsigned QUEUE_DEPTH = QPS_NP_SLOTS_MAX;
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  typedef struct packed {
-    cfg_req_t   req;
-    logic [7:0] bus;
-  } queued_t;
+  typedef struct packed {cfg_req_t req;} queued_t;
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -83,7 +78,6 @@ module qps_config
   queued_t push_data;
   queued_t head;
   cfg_req_t current;
-  logic [7:0] current_bus;
   logic queue_empty;
   logic queue_full;
   logic [COUNT_W-1:0] queue_count;
@@ -107,7 +101,7 @@ module qps_config
   assign hot_reset = !link_up[0];
 
   // Queue requests waiting for service
-  assign push_data = '{req: cfg_req, bus: cfg_bus};
+  assign push_data = '{req: cfg_req};
 
   qps_fifo #(
       .data_t(queued_t),
@@ -172,7 +166,6 @@ module qps_config
     if (!rst_n) begin
       state <= S_IDLE;
       current <= '0;
-      current_bus <= '0;
       reply_data <= '0;
       reg_req <= '0;
       gen_req <= '0;
@@ -187,7 +180,6 @@ module qps_config
         S_IDLE: begin
           if (!queue_empty && discard == '0) begin
             current <= head.req;
-            current_bus <= head.bus;
             state <= S_ACCESS;
             if (remote_register(head.req.reg_dw)) begin
               reg_req.valid <= 1'b1;
@@ -239,7 +231,7 @@ module qps_config
       bridge_bus <= '0;
     end else begin
       for (int unsigned b = 0; b < NPORTS; b++) begin
-        if (bridge_write[b]) bridge_bus[b] <= current_bus;
+        if (bridge_write[b]) bridge_bus[b] <= current.bus;
       end
     end
   end

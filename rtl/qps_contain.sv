@@ -45,11 +45,8 @@ module qps_contain
     output logic [NPORTS-1:0][3:0] error_detected,
     output logic [NPORTS-1:0]      system_error_sent,
 
-    // Containment settings and events for the datapath and interrupts
-    output logic [NPORTS-1:0] cpl_ca,
+    // Armed poisoned-write trigger of each port
     output logic [NPORTS-1:0] poison_drop,
-    output logic [NPORTS-1:0] contain_irq,
-    output logic [NPORTS-1:0] contain_irq_set,
 
     // Hot reset of the switch after an upstream link-down
     output logic switch_reset
@@ -231,10 +228,7 @@ module qps_contain
         .msg_new(msg_new[p]),
         .severity(severity[p]),
         .error_detected(error_detected[p]),
-        .cpl_ca(cpl_ca[p]),
-        .poison_drop(poison_drop[p]),
-        .contain_irq(contain_irq[p]),
-        .contain_irq_set(contain_irq_set[p])
+        .poison_drop(poison_drop[p])
     );
   end
 

@@ -54,10 +54,7 @@ module qps_contain_port
     output logic [  KINDS-1:0] msg_new,
     output logic [2*KINDS-1:0] severity,
     output logic [        3:0] error_detected,
-    output logic               cpl_ca,
-    output logic               poison_drop,
-    output logic               contain_irq,
-    output logic               contain_irq_set
+    output logic               poison_drop
 );
 
   localparam bit DOWN = PORT != 0;
@@ -81,8 +78,6 @@ module qps_contain_port
 
   // QPS_CTN_CTL fields
   localparam int unsigned CTL_POISON_ARM = 8;
-  localparam int unsigned CTL_CPL_CA = 9;
-  localparam int unsigned CTL_INT_EN = 10;
   localparam logic [31:0] CTL_WRITABLE = DOWN ? 32'h0000_071F : 32'h0;
   localparam logic [31:0] CTL_RESET = DOWN ? 32'h0000_021F : 32'h0;
   localparam logic [15:0] SEV_RESET = 16'h651A;
@@ -267,10 +262,7 @@ module qps_contain_port
   assign fc_enable = !holding && !contained && !disable_hold && !switch_reset;
   assign link_disable = DOWN && (link_disable_req || contained || disable_hold);
   assign hot_reset = DOWN && (secondary_reset || hot_reset_req);
-  assign cpl_ca = control[CTL_CPL_CA];
   assign poison_drop = control[1] && control[CTL_POISON_ARM];
-  assign contain_irq = contained && control[CTL_INT_EN];
-  assign contain_irq_set = latch && control[CTL_INT_EN];
 
   // Align link events with the records
   always_ff @(posedge clk or negedge rst_n) begin

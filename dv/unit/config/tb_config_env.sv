@@ -79,7 +79,6 @@ module qps_tb_config_env
       .link_disable(link_disable),
       .msg_req(msg_req),
       .msg_req_ready(msg_req_ready),
-      .cfg_bus(cfg_bus),
       .bridge_bus(bridge_bus),
       .status_event(status_event),
       .intx_valid(intx_valid),
@@ -451,6 +450,7 @@ module qps_tb_config_env
       if (cfg_req.reg_dw == 'h42) cfg_req.data[10] = 1'b1;
     end
     cfg_bus = 8'($urandom);
+    cfg_req.bus = cfg_bus;
     outstanding_bus.push_back(cfg_bus);
     entry++;
     outstanding.push_back(cfg_req);

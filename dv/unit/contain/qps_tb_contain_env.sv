@@ -83,10 +83,7 @@ module qps_tb_contain_env
   logic [NPORTS-1:0][7:0] error_set;
   logic [NPORTS-1:0][3:0] error_detected;
   logic [NPORTS-1:0] system_error_sent;
-  logic [NPORTS-1:0] cpl_ca;
   logic [NPORTS-1:0] poison_drop;
-  logic [NPORTS-1:0] contain_irq;
-  logic [NPORTS-1:0] contain_irq_set;
   logic switch_reset;
 
   // Inputs as the design sees them, changed just after each rising edge
@@ -151,10 +148,7 @@ module qps_tb_contain_env
       .error_set(error_set_q),
       .error_detected(error_detected),
       .system_error_sent(system_error_sent),
-      .cpl_ca(cpl_ca),
       .poison_drop(poison_drop),
-      .contain_irq(contain_irq),
-      .contain_irq_set(contain_irq_set),
       .switch_reset(switch_reset)
   );
 
@@ -337,8 +331,7 @@ module qps_tb_contain_env
             $sformatf("link_disable of open port %0d", p));
       check(!down ? !link_disable[p] && !contain_drop[p] : 1'b1, "upstream link controls");
       check(
-          cpl_ca[p] == b.ctl[9] && poison_drop[p] == (b.ctl[1] && b.ctl[8]) &&
-            contain_irq[p] == (b.contained && b.ctl[10]),
+          poison_drop[p] == (b.ctl[1] && b.ctl[8]),
           $sformatf("containment settings of port %0d", p));
 
       // Reopen only after the port holds nothing, and soon after that
@@ -420,8 +413,6 @@ module qps_tb_contain_env
       release_port = port_write && reg_req_q.reg_dw == R_CTN_STS && reg_req_q.byte_enable[0] &&
           reg_req_q.data[0] && b.contained;
       latch = triggers != 0 && (!b.contained || release_port);
-      check(contain_irq_set[p] == (latch && b.ctl[10]), $sformatf("contain_irq_set of port %0d", p
-            ));
       if (latch) containments++;
       if (release_port) releases++;
       if (surprise) surprises++;
@@ -707,6 +698,12 @@ module qps_tb_contain_env
   task automatic run();
     int unsigned phase_reset;
     done = 1'b0;
+
+    // Give the asynchronous reset a falling edge whatever the random initial state
+    rst_n = 1'b1;
+    rst_n_q = 1'b1;
+    #1;
+    rst_n = 1'b0;
     @(negedge clk);
     void'($urandom(seed * 2 + (NPORTS == 5 ? 0 : 1)));
     done = 1'b0;
