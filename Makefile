@@ -1,0 +1,31 @@
+# Qinling-PSW build targets
+
+SHELL := /bin/bash
+export TMPDIR := /tmp
+JOBS ?= $(shell nproc)
+BUILDS := storage accel
+
+.PHONY: all lint elab test model synth mutants clean
+
+all: lint test elab
+
+lint:
+	scripts/lint.sh $(BUILDS)
+
+elab:
+	scripts/elab.sh $(BUILDS)
+
+test:
+	scripts/run_tests.sh
+
+model:
+	model/run.sh
+
+synth:
+	syn/run_synth.sh $(BUILDS)
+
+mutants:
+	python3 scripts/mutants.py run
+
+clean:
+	rm -rf build
