@@ -664,10 +664,13 @@ Completions
 Completions are routed by the bus number of their Requester ID and are not
 gated by any enable. A completion from the upstream port goes to the first
 downstream port k whose bridge has Secondary Bus Number <= bus <=
-Subordinate Bus Number. A completion from downstream port k goes to another
-downstream port j whose range holds the bus (a peer completion), and
-otherwise to the upstream port if the bus is outside the upstream bridge's
-secondary-to-subordinate range. Every other completion is dropped as
+Subordinate Bus Number. A completion from downstream port k goes to the
+upstream port if the bus is outside the upstream bridge's
+secondary-to-subordinate range. Inside that range it goes to another
+downstream port j whose range holds the bus (a peer completion). The upstream
+range is checked first, so a downstream bridge that has not been given bus
+numbers yet (0 to 0) never claims a completion for the root complex during
+enumeration. Every other completion is dropped as
 UNEXPECTED_CPL, including completions addressed to a bridge of the switch,
 because the switch never issues a non-posted request. A peer completion is
 forwarded in the accelerator build and is dropped as ACCESS in the storage
@@ -687,7 +690,7 @@ Messages
    * - 001 by address
      - Routed like a memory write.
    * - 010 by ID
-     - Routed by the target ID. From the upstream port, a bus in the range of bridge k goes to port k, and the internal bus (upstream Secondary Bus Number) or the ID of the upstream bridge is local. From port k, the internal bus is local, the range of another downstream bridge gives a peer message, and a bus outside the upstream bridge's secondary-to-subordinate range goes to the upstream port. Every other target is unsupported.
+     - Routed by the target ID. From the upstream port, a bus in the range of bridge k goes to port k, and the internal bus (upstream Secondary Bus Number) or the ID of the upstream bridge is local. From port k, the internal bus is local, a bus outside the upstream bridge's secondary-to-subordinate range goes to the upstream port, and inside it the range of another downstream bridge gives a peer message. Every other target is unsupported.
    * - 011 broadcast
      - From the upstream port, sent to every open downstream port. From a downstream port, unsupported.
    * - 100 local

@@ -35,10 +35,10 @@ module qps_config
     output logic [NPORTS-1:0] link_disable,
 
     // Interrupt messages
-    output msg_req_t msg_req,
-    input  logic     msg_req_ready,
+    output msg_req_t                   msg_req,
+    input  logic                       msg_req_ready,
     // Bus each bridge captured from its last Type 0 configuration write
-    output logic [NPORTS-1:0][7:0] bridge_bus,
+    output logic     [NPORTS-1:0][7:0] bridge_bus,
 
     // Status bits set by other units, one pulse per event
     input logic [NPORTS-1:0][STATUS_EVENTS-1:0] status_event,
@@ -53,7 +53,10 @@ module qps_config
     input logic [NPORTS-1:0] contained,
 
     // Error reporting enables of each bridge for the containment unit
-    output logic [NPORTS-1:0][4:0] report_enable
+    output logic [NPORTS-1:0][4:0] report_enable,
+
+    // Allocated lines of the shared buffer
+    input logic [QPS_LINE_W:0] buffer_allocated
 );
 
   localparam int unsigned QUEUE_DEPTH = QPS_NP_SLOTS_MAX;
@@ -69,9 +72,10 @@ module qps_config
   } state_e;
 
   // Registers kept by the containment unit
+  localparam logic [9:0] REG_BUF_STATUS = 10'h055;
+
   function automatic logic remote_register(logic [9:0] reg_dw);
-    return (reg_dw >= 10'h042 && reg_dw <= 10'h04d) || reg_dw == 10'h055
-        || (reg_dw >= 10'h058 && reg_dw <= 10'h061);
+    return (reg_dw >= 10'h042 && reg_dw <= 10'h04d) || (reg_dw >= 10'h058 && reg_dw <= 10'h061);
   endfunction
 
   state_e state;
@@ -180,7 +184,7 @@ module qps_config
         S_IDLE: begin
           if (!queue_empty && discard == '0) begin
             current <= head.req;
-            state <= S_ACCESS;
+            state   <= S_ACCESS;
             if (remote_register(head.req.reg_dw)) begin
               reg_req.valid <= 1'b1;
               reg_req.write <= head.req.write;
@@ -196,6 +200,9 @@ module qps_config
           reply_data <= '0;
           for (int unsigned b = 0; b < NPORTS; b++) begin
             if (32'(current.bridge) == b) reply_data <= bridge_rdata[b];
+          end
+          if (current.reg_dw == REG_BUF_STATUS && current.bridge == '0) begin
+            reply_data <= {5'd0, buffer_allocated, 5'd0, 11'(QPS_LINES) - buffer_allocated};
           end
           state <= remote_register(current.reg_dw) ? S_REMOTE : S_REPLY;
         end

@@ -475,7 +475,7 @@ module qps_ingress
     push_token.lines = fresh.packs ? info5.lines : '0;
     push_token.relaxed = qps_hdr_ro(info5.hdr);
     push_token.id_based = qps_hdr_ido(info5.hdr);
-    push_token.shared = !$onehot0(route_mask);
+    push_token.shared = (route_mask & (route_mask - 1'b1)) != '0;
     push_token.id_hash = qps_id_hash(qps_hdr_dw1_id(info5.hdr));
   end
 

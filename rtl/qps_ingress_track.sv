@@ -229,6 +229,9 @@ module qps_ingress_track
       wait_answer <= 1'b0;
       takeback_entry <= '0;
       answer_mask <= '0;
+      write <= '0;
+      answer_ur <= '0;
+      abort <= '0;
       for (int unsigned i = 0; i < DEPTH; i++) begin
         have_lines[i] <= '0;
         expect_lines[i] <= '0;

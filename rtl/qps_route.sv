@@ -353,8 +353,8 @@ module qps_route
             if (candidate_q.id_target != '0) target = candidate_q.id_target;
             else unsupported = 1'b1;
           end else begin
-            if (candidate_q.id_target != '0) peer_completion = candidate_q.id_target;
-            else if (!candidate_q.id_upstream_range) target = UP_PORT;
+            if (!candidate_q.id_upstream_range) target = UP_PORT;
+            else if (candidate_q.id_target != '0) peer_completion = candidate_q.id_target;
             else unsupported = 1'b1;
           end
         end
@@ -377,8 +377,8 @@ module qps_route
                 else unsupported = 1'b1;
               end else begin
                 if (candidate_q.id_internal) local_msg = 1'b1;
-                else if (candidate_q.id_target != '0) peer_request = candidate_q.id_target;
                 else if (!candidate_q.id_upstream_range) target = UP_PORT;
+                else if (candidate_q.id_target != '0) peer_request = candidate_q.id_target;
                 else unsupported = 1'b1;
               end
             end

@@ -147,7 +147,6 @@ module qps_switch
   logic              [      NPORTS-1:0]      system_error_sent;
   logic              [      NPORTS-1:0]      poison_drop;
   logic                                      switch_reset;
-  logic                                      rst_n_switch;
   logic                                      rst_n_datapath;
   logic                                      intx_valid;
   logic              [  QPS_PORT_W-1:0]      intx_port;
@@ -158,15 +157,15 @@ module qps_switch
   qps_reset_sync u_reset_sync (
       .clk(clk),
       .rst_n(rst_n),
+      .clear(1'b0),
       .rst_n_sync(rst_n_core)
   );
-
   // Hot reset of the switch resets the datapath; sticky registers keep their state
-  assign rst_n_switch = rst_n_core && !switch_reset;
 
   qps_reset_sync u_datapath_reset_sync (
       .clk(clk),
-      .rst_n(rst_n_switch),
+      .rst_n(rst_n),
+      .clear(switch_reset),
       .rst_n_sync(rst_n_datapath)
   );
 
@@ -429,7 +428,8 @@ module qps_switch
       .intx_wire(intx_wire),
       .intx_assert(intx_assert),
       .contained(contain_drop),
-      .report_enable(report_enable)
+      .report_enable(report_enable),
+      .buffer_allocated(allocated)
   );
 
   // Containment and logging

@@ -96,7 +96,8 @@ module qps_tb_ingress_unit
       .pool_low(pool_low),
       .gen_req(gen_req),
       .cfg_req(cfg_req),
-      .log_rec(log_rec)
+      .log_rec(log_rec),
+      .poison_drop(1'b0)
   );
 
   // Random numbers of this harness

@@ -234,12 +234,12 @@ module qps_tb_route;
         for (int k = n; k >= 1; k--) if (in_bus_range(s[k], bus)) dst = k;
         if (dst >= 0) outcome = O_PORT;
       end else begin
-        for (int k = n; k >= 1; k--) if (k != port && in_bus_range(s[k], bus)) dst = k;
-        if (dst >= 0) begin
-          peer_cpl = 1'b1;
-        end else if (!in_bus_range(s[0], bus)) begin
+        if (!in_bus_range(s[0], bus)) begin
           dst = 0;
           outcome = O_PORT;
+        end else begin
+          for (int k = n; k >= 1; k--) if (k != port && in_bus_range(s[k], bus)) dst = k;
+          if (dst >= 0) peer_cpl = 1'b1;
         end
       end
 
@@ -253,12 +253,12 @@ module qps_tb_route;
       end else if (bus == s[0].sec_bus) begin
         outcome = O_LOCAL;
       end else begin
-        for (int k = n; k >= 1; k--) if (k != port && in_bus_range(s[k], bus)) dst = k;
-        if (dst >= 0) begin
-          peer = 1'b1;
-        end else if (!in_bus_range(s[0], bus)) begin
+        if (!in_bus_range(s[0], bus)) begin
           dst = 0;
           outcome = O_PORT;
+        end else begin
+          for (int k = n; k >= 1; k--) if (k != port && in_bus_range(s[k], bus)) dst = k;
+          if (dst >= 0) peer = 1'b1;
         end
       end
 
