@@ -71,6 +71,8 @@ module qps_ingress_credit
   qps_class_e pick_cls;
   logic [QPS_CLASSES-1:0] withhold;
   logic [QPS_CLASSES-1:0] granted;
+  logic [QPS_CLASSES-1:0] counted;
+  logic [QPS_CLASSES-1:0][DATA_W-1:0] size_next;
   logic at_minimum;
 
   // Choose a pool request
@@ -101,7 +103,10 @@ module qps_ingress_credit
 
     for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
       withhold[c] = shrink_now && pick_cls == qps_class_e'(c);
-      granted[c]  = grow_answer && pool_gnt && grow_cls == qps_class_e'(c);
+      granted[c] = grow_answer && pool_gnt && grow_cls == qps_class_e'(c);
+      counted[c] = count_valid && count_cls == qps_class_e'(c);
+      size_next[c] = size[c] - (withhold[c] ? DATA_W'(STEP) : '0)
+          + (granted[c] ? DATA_W'(STEP) : '0);
     end
   end
 
@@ -124,18 +129,13 @@ module qps_ingress_credit
       fc_valid <= fc_enable && store_ready && (fc_valid || at_minimum);
 
       for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
-        logic [DATA_W-1:0] size_next;
-        logic counted;
-        counted = count_valid && count_cls == qps_class_e'(c);
-        size_next = size[c] - (withhold[c] ? DATA_W'(STEP) : '0)
-            + (granted[c] ? DATA_W'(STEP) : '0);
-        size[c] <= size_next;
-        data_in_use[c] <= data_in_use[c] + (counted ? USE_W'(count_data) : '0)
+        size[c] <= size_next[c];
+        data_in_use[c] <= data_in_use[c] + (counted[c] ? USE_W'(count_data) : '0)
             - USE_W'(return_data[c]);
-        hdr_in_use[c] <= hdr_in_use[c] + HDR_W'(counted) - HDR_W'(return_hdr[c]);
+        hdr_in_use[c] <= hdr_in_use[c] + HDR_W'(counted[c]) - HDR_W'(return_hdr[c]);
         if (!fc_valid) begin
           hdr_alloc[c]  <= hdr_init(c);
-          data_alloc[c] <= size_next;
+          data_alloc[c] <= size_next[c];
         end else begin
           hdr_alloc[c] <= hdr_alloc[c] + HDR_W'(return_hdr[c]);
           data_alloc[c] <= data_alloc[c] + DATA_W'(return_data[c])

@@ -75,17 +75,17 @@ module qps_ingress_store
   localparam int unsigned HDR_ENTRY_BITS = $bits(qps_hdr_entry_t);
   localparam int unsigned LINE_ENTRY_BITS = $bits(qps_line_entry_t);
 
-  function automatic int unsigned class_base(int unsigned cls);
-    return qps_class_base(CFG, PORT, cls);
-  endfunction
-
-  function automatic int unsigned class_entries(int unsigned cls);
-    return qps_class_entries(CFG, PORT, cls);
-  endfunction
+  // Compute the class layout once as localparams. The slang frontend of Yosys
+  // does not fold the package functions inside procedural loops, and it would
+  // unroll those loops to its limit.
+  localparam int unsigned NP_BASE = qps_class_base(CFG, PORT, 32'(QPS_CLS_NP));
+  localparam int unsigned CPL_BASE = qps_class_base(CFG, PORT, 32'(QPS_CLS_CPL));
+  localparam int unsigned CLASS_BASE[QPS_CLASSES] = '{0, NP_BASE, CPL_BASE};
+  localparam int unsigned CLASS_END[QPS_CLASSES] = '{NP_BASE, CPL_BASE, NENT};
 
   function automatic qps_class_e entry_class(logic [QPS_ENTRY_W-1:0] entry);
-    if (32'(entry) >= class_base(32'(QPS_CLS_CPL))) return QPS_CLS_CPL;
-    if (32'(entry) >= class_base(32'(QPS_CLS_NP))) return QPS_CLS_NP;
+    if (32'(entry) >= CPL_BASE) return QPS_CLS_CPL;
+    if (32'(entry) >= NP_BASE) return QPS_CLS_NP;
     return QPS_CLS_P;
   endfunction
 
@@ -110,7 +110,7 @@ module qps_ingress_store
     for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
       class_ok[c]   = 1'b0;
       class_pick[c] = '0;
-      for (int i = int'(class_base(c) + class_entries(c)) - 1; i >= int'(class_base(c)); i--) begin
+      for (int i = int'(CLASS_END[c]) - 1; i >= int'(CLASS_BASE[c]); i--) begin
         if (free_map[i]) begin
           class_ok[c]   = 1'b1;
           class_pick[c] = QPS_ENTRY_W'(i);
@@ -450,7 +450,7 @@ module qps_ingress_store
     empty = &free_map;
     for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
       entries_in_use[c] = '0;
-      for (int unsigned e = class_base(c); e < class_base(c) + class_entries(c); e++)
+      for (int unsigned e = CLASS_BASE[c]; e < CLASS_END[c]; e++)
       entries_in_use[c] = entries_in_use[c] + QPS_ENTRY_W'(!free_map[e]);
     end
   end
