@@ -1051,6 +1051,11 @@ Software releases the port by writing 1 to CONTAINED. The port reopens only
 when it holds nothing of its last link: no TLP received from it is still held
 in the switch (forwarded, queued or waiting for its answer), and every TLP
 queued toward it has been dropped or answered. HOLDING shows that state.
+The port also stays closed until its link_up and fc_limit_valid have been
+seen low since it closed, whatever the trigger was, so a credit of the old
+link can never be counted against the new one. The egress starts a TLP only
+while link_up and fc_limit_valid are both high, and a take-back that meets a
+pick in the same cycle loses (the picked TLP is then nullified or delivered).
 When the port is released and holds nothing, dn_link_disable falls and
 dn_fc_valid rises in the same cycle (unless Link Disable or Secondary Bus
 Reset keeps the link off), with fc_adv at the initial credits of the port.
