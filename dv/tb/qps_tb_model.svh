@@ -1,0 +1,1222 @@
+// Reference model of the switch
+
+typedef class qps_env;
+typedef class qps_test;
+
+// Drop and log reasons
+localparam int REASON_MALFORMED = 0;
+localparam int REASON_OVERFLOW = 1;
+localparam int REASON_UNSUPPORTED = 2;
+localparam int REASON_UNEXPECTED_CPL = 3;
+localparam int REASON_ACCESS = 4;
+localparam int REASON_CONTAINED = 5;
+localparam int REASON_PORT_CLOSED = 6;
+localparam int REASON_TRUNCATED = 7;
+localparam int REASON_POISONED = 8;
+localparam int REASON_ERROR_MSG = 9;
+localparam int NUM_REASONS = 10;
+
+// Error kinds
+localparam int KIND_MALFORMED = 0;
+localparam int KIND_OVERFLOW = 1;
+localparam int KIND_UNSUPPORTED = 2;
+localparam int KIND_UNEXPECTED_CPL = 3;
+localparam int KIND_ACCESS = 4;
+localparam int KIND_POISONED = 5;
+localparam int KIND_SURPRISE_DOWN = 6;
+localparam int KIND_STALL = 7;
+
+// Containment triggers, in the order of the TRIGGER field
+localparam int TRIGGER_SURPRISE = 0;
+localparam int TRIGGER_POISON = 1;
+localparam int TRIGGER_OVERFLOW = 2;
+localparam int TRIGGER_MALFORMED = 3;
+localparam int TRIGGER_STALL = 4;
+
+// Register offsets the model acts on
+localparam int REG_COMMAND = 12'h004;
+localparam int REG_BUS = 12'h018;
+localparam int REG_SECONDARY_STATUS = 12'h01c;
+localparam int REG_MEMORY = 12'h020;
+localparam int REG_PREFETCH = 12'h024;
+localparam int REG_PREFETCH_BASE_UPPER = 12'h028;
+localparam int REG_PREFETCH_LIMIT_UPPER = 12'h02c;
+localparam int REG_BRIDGE_CONTROL = 12'h03c;
+localparam int REG_DEVICE_CONTROL = 12'h048;
+localparam int REG_LINK_CONTROL = 12'h050;
+localparam int REG_SLOT_CONTROL = 12'h058;
+localparam int REG_DEVICE_CONTROL_2 = 12'h068;
+localparam int REG_MSI_CONTROL = 12'h080;
+localparam int REG_MSI_ADDRESS = 12'h084;
+localparam int REG_MSI_UPPER = 12'h088;
+localparam int REG_MSI_DATA = 12'h08c;
+localparam int REG_CTN_CTL = 12'h108;
+localparam int REG_CTN_STS = 12'h10c;
+localparam int REG_ERR_STS = 12'h110;
+localparam int REG_ERR_MASK = 12'h114;
+localparam int REG_ERR_SEV = 12'h118;
+localparam int REG_LOG_CTL = 12'h11c;
+localparam int REG_LOG_INFO = 12'h120;
+localparam int REG_LOG_HDR0 = 12'h124;
+localparam int REG_LOG_FULL_DROPS = 12'h134;
+localparam int REG_ACC_CTL = 12'h138;
+localparam int REG_EGR_CTL_VEC = 12'h13c;
+localparam int REG_ARB_WEIGHT0 = 12'h140;
+localparam int REG_ARB_WEIGHT1 = 12'h144;
+localparam int REG_STALL_TIMEOUT = 12'h148;
+localparam int REG_BUF_STATUS = 12'h154;
+localparam int REG_REASON_COUNT0 = 12'h160;
+
+// One log record as the model expects it
+typedef struct {
+  int reason;
+  int source;
+  bit [31:0] header[4];
+} log_record_t;
+
+// Result of routing one TLP
+typedef enum int {
+  ROUTE_FORWARD,
+  ROUTE_BROADCAST,
+  ROUTE_LOCAL_CFG,
+  ROUTE_CONSUME,
+  ROUTE_UR,
+  ROUTE_CA,
+  ROUTE_DROP
+} route_e;
+
+class qps_route_result;
+  route_e kind;
+  int port;
+  int reason;
+  int answer_bridge;
+  int error_kind;
+  bit peer;
+  qps_tlp out;
+endclass
+
+// Configuration write waiting for its completion to leave
+class qps_cfg_write;
+  int bridge;
+  int offset;
+  bit [31:0] data;
+  bit [3:0] be;
+  int bus;
+endclass
+
+class qps_model extends qps_commit_hook;
+  qps_env env;
+  qps_scoreboard sb;
+  qps_bridge_regs regs[NUM_PORTS];
+  int captured_bus[NUM_PORTS];
+  qps_cfg_write writes[longint];
+
+  // Port state as seen from outside
+  bit link_up[NUM_PORTS];
+  bit fc_valid[NUM_PORTS];
+  bit contained[NUM_PORTS];
+  bit releasing[NUM_PORTS];
+  longint trigger_cycle[NUM_PORTS];
+  longint close_cycle[NUM_PORTS];
+  bit steady[NUM_PORTS];
+  bit last_link_disable[NUM_PORTS];
+  bit last_hot_reset[NUM_PORTS];
+
+  // Log contents per bridge
+  log_record_t log_fifo[NUM_PORTS][$];
+  int log_records[NUM_PORTS];
+  bit log_exact[NUM_PORTS];
+
+  // INTx wires of the ports and of the upstream port, and bridge event status seen last
+  bit [3:0] port_wires[NUM_PORTS];
+  bit [3:0] upstream_wires;
+  bit [1:0] event_status[NUM_PORTS];
+  longint discard_cycle;
+  longint upstream_down_cycle;
+  bit log_inexact[NUM_PORTS];
+
+  function new(qps_env env);
+    this.env = env;
+    this.sb  = env.sb;
+    for (int p = 0; p < NUM_PORTS; p++) regs[p] = new(p);
+    reset();
+  endfunction
+
+  // Register layout and reset values
+  function void f(qps_bridge_regs r, int byte_offset, int lsb, int width, reg_attr_e attr,
+                  bit [31:0] reset_value, bit sticky = 1'b0);
+    r.field(byte_offset & ~3, 8 * (byte_offset & 3) + lsb, width, attr, reset_value, sticky);
+  endfunction
+
+  function void define_registers(int port);
+    qps_bridge_regs r = new(port);
+    bit down = (port != 0);
+    reg_attr_e rw_down = down ? ATTR_RW : ATTR_RO;
+    reg_attr_e w1c_down = down ? ATTR_RW1C : ATTR_RO;
+    regs[port] = r;
+
+    // Type 1 header
+    f(r, 12'h000, 0, 16, ATTR_RO, 16'h0000);
+    f(r, 12'h002, 0, 16, ATTR_RO, down ? 16'h5101 : 16'h5100);
+    f(r, 12'h004, 0, 16, ATTR_RO, 0);
+    f(r, 12'h004, 1, 1, ATTR_RW, 0);
+    f(r, 12'h004, 2, 1, ATTR_RW, 0);
+    f(r, 12'h004, 6, 1, ATTR_RW, 0);
+    f(r, 12'h004, 8, 1, ATTR_RW, 0);
+    f(r, 12'h004, 10, 1, rw_down, 0);
+    f(r, 12'h006, 0, 16, ATTR_RO, 0);
+    f(r, 12'h006, 4, 1, ATTR_RO, 1);
+    f(r, 12'h006, 11, 1, ATTR_RW1C, 0);
+    f(r, 12'h006, 14, 1, ATTR_RW1C, 0);
+    f(r, 12'h006, 15, 1, ATTR_RW1C, 0);
+    f(r, 12'h008, 0, 32, ATTR_RO, 32'h0604_0000);
+    f(r, 12'h00c, 0, 32, ATTR_RO, 32'h0001_0000);
+    f(r, 12'h00c, 0, 8, ATTR_RW, 0);
+    f(r, 12'h010, 0, 32, ATTR_RO, 0);
+    f(r, 12'h014, 0, 32, ATTR_RO, 0);
+    f(r, 12'h018, 0, 32, ATTR_RO, 0);
+    f(r, 12'h018, 0, 24, ATTR_RW, 0);
+    f(r, 12'h01c, 0, 32, ATTR_RO, 0);
+    f(r, 12'h01e, 11, 1, ATTR_RW1C, 0);
+    f(r, 12'h01e, 14, 1, ATTR_RW1C, 0);
+    f(r, 12'h01e, 15, 1, ATTR_RW1C, 0);
+    f(r, 12'h020, 0, 32, ATTR_RO, 0);
+    f(r, 12'h020, 4, 12, ATTR_RW, 12'hfff);
+    f(r, 12'h022, 4, 12, ATTR_RW, 12'h000);
+    f(r, 12'h024, 0, 32, ATTR_RO, 32'h0001_0001);
+    f(r, 12'h024, 4, 12, ATTR_RW, 12'hfff);
+    f(r, 12'h026, 4, 12, ATTR_RW, 12'h000);
+    f(r, 12'h028, 0, 32, ATTR_RW, 32'hffff_ffff);
+    f(r, 12'h02c, 0, 32, ATTR_RW, 32'h0000_0000);
+    f(r, 12'h030, 0, 32, ATTR_RO, 0);
+    f(r, 12'h034, 0, 32, ATTR_RO, 32'h40);
+    f(r, 12'h038, 0, 32, ATTR_RO, 0);
+    f(r, 12'h03c, 0, 32, ATTR_RO, down ? 32'h0000_0100 : 32'h0);
+    f(r, 12'h03c, 0, 8, ATTR_RW, 0);
+    f(r, 12'h03e, 0, 1, ATTR_RW, 0);
+    f(r, 12'h03e, 1, 1, ATTR_RW, 0);
+    f(r, 12'h03e, 6, 1, ATTR_RW, 0);
+
+    // PCI Express capability
+    f(r, 12'h040, 0, 8, ATTR_RO, 8'h10);
+    f(r, 12'h041, 0, 8, ATTR_RO, down ? 8'h80 : 8'h00);
+    f(r, 12'h042, 0, 16, ATTR_RO, down ? 16'h0162 : 16'h0052);
+    f(r, 12'h044, 0, 32, ATTR_RO, 32'h0000_8022);
+    f(r, 12'h048, 0, 32, ATTR_RO, 0);
+    f(r, 12'h048, 0, 4, ATTR_RW, 0);
+    f(r, 12'h048, 5, 3, ATTR_RW, 0);
+    f(r, 12'h048, 8, 1, ATTR_RW, 0);
+    f(r, 12'h04a, 0, 4, ATTR_RW1C, 0);
+    f(r, 12'h04c, 0, 32, ATTR_RO, {
+      8'(port), 1'b0, 1'b1, 1'b0, down, down, 9'h0, 6'(port == 0 ? 8 : DOWN_LANES), 4'h5});
+    f(r, 12'h050, 0, 32, ATTR_RO, 0);
+    f(r, 12'h050, 4, 1, rw_down, 0);
+    f(r, 12'h050, 6, 2, ATTR_RW, 0);
+    f(r, 12'h054, 0, 32, ATTR_RO, down ? {13'(port), 1'b1, 11'h0, 1'b1, 1'b1, 5'h0} : 32'h0);
+    f(r, 12'h058, 0, 32, ATTR_RO, 0);
+    f(r, 12'h058, 5, 1, rw_down, 0);
+    f(r, 12'h058, 12, 1, rw_down, 0);
+    f(r, 12'h05a, 8, 1, w1c_down, 0);
+    f(r, 12'h05c, 0, 32, ATTR_RO, 0);
+    f(r, 12'h060, 0, 32, ATTR_RO, 0);
+    f(r, 12'h064, 0, 32, ATTR_RO, down ? 32'h60 : 32'h40);
+    f(r, 12'h068, 0, 32, ATTR_RO, 0);
+    f(r, 12'h068, 5, 1, rw_down, 0);
+    f(r, 12'h068, 8, 2, ATTR_RW, 0);
+    f(r, 12'h06c, 0, 32, ATTR_RO, 32'h3e);
+    f(r, 12'h070, 0, 32, ATTR_RO, 0);
+    f(r, 12'h070, 0, 4, ATTR_RW, 4'h5);
+    f(r, 12'h074, 0, 32, ATTR_RO, 0);
+    f(r, 12'h078, 0, 32, ATTR_RO, 0);
+
+    // MSI capability
+    if (down) begin
+      f(r, 12'h080, 0, 32, ATTR_RO, 32'h0080_0005);
+      f(r, 12'h082, 0, 1, ATTR_RW, 0);
+      f(r, 12'h082, 4, 3, ATTR_RW, 0);
+      f(r, 12'h084, 0, 32, ATTR_RO, 0);
+      f(r, 12'h084, 2, 30, ATTR_RW, 0);
+      f(r, 12'h088, 0, 32, ATTR_RW, 0);
+      f(r, 12'h08c, 0, 32, ATTR_RO, 0);
+      f(r, 12'h08c, 0, 16, ATTR_RW, 0);
+    end
+
+    // Vendor-specific extended capability
+    f(r, 12'h100, 0, 32, ATTR_RO, 32'h0001_000b);
+    f(r, 12'h104, 0, 32, ATTR_RO, 32'h0881_0051);
+    f(r, REG_CTN_CTL, 0, 32, ATTR_RO, 0);
+    f(r, REG_CTN_STS, 0, 32, ATTR_RO, 0);
+    if (down) begin
+      f(r, REG_CTN_CTL, 0, 5, ATTR_RW, 5'h1f);
+      f(r, REG_CTN_CTL, 8, 3, ATTR_RW, 3'b010);
+      f(r, REG_CTN_STS, 0, 1, ATTR_RW1C, 0);
+      f(r, REG_CTN_STS, 8, 1, ATTR_RO, 1);
+      f(r, REG_CTN_STS, 9, 1, ATTR_UNKNOWN, 0);
+    end
+    f(r, REG_ERR_STS, 0, 32, ATTR_RO, 0, 1'b1);
+    f(r, REG_ERR_STS, 0, 8, ATTR_RW1C, 0, 1'b1);
+    f(r, REG_ERR_MASK, 0, 32, ATTR_RO, 0, 1'b1);
+    f(r, REG_ERR_MASK, 0, 8, ATTR_RW, 0, 1'b1);
+    f(r, REG_ERR_SEV, 0, 32, ATTR_RO, 0, 1'b1);
+    f(r, REG_ERR_SEV, 0, 16, ATTR_RW, 16'h651a, 1'b1);
+    f(r, REG_LOG_CTL, 0, 32, ATTR_RO, 0, 1'b1);
+    f(r, REG_LOG_CTL, 8, 2, ATTR_WO, 0);
+    for (int i = 0; i < 6; i++) f(r, REG_LOG_INFO + 4 * i, 0, 32, ATTR_RO, 0, 1'b1);
+    f(r, REG_ACC_CTL, 0, 32, ATTR_RO, 0);
+    if (down) f(r, REG_ACC_CTL, 0, 2, ATTR_RW, 0);
+    f(r, REG_EGR_CTL_VEC, 0, 32, ATTR_RO, 0);
+    if (down)
+      for (int j = 1; j < NUM_PORTS; j++)
+      if (j != port)
+        f(r, REG_EGR_CTL_VEC, j, 1, PEER_TO_PEER ? ATTR_RW : ATTR_RO, PEER_TO_PEER ? 0 : 1);
+    f(r, REG_ARB_WEIGHT0, 0, 32, ATTR_RO, 0);
+    f(r, REG_ARB_WEIGHT1, 0, 32, ATTR_RO, 0);
+    for (int source = 0; source < NUM_PORTS; source++)
+    if (source != port && (port == 0 || source == 0 || PEER_TO_PEER))
+      f(r, source < 4 ? REG_ARB_WEIGHT0 : REG_ARB_WEIGHT1, 8 * (source % 4), 8, ATTR_RW, 8);
+    f(r, REG_STALL_TIMEOUT, 0, 32, down ? ATTR_RW : ATTR_RO, down ? 32'h0001_0000 : 32'h0);
+    f(r, 12'h14c, 0, 32, ATTR_RO, 64);
+    f(r, 12'h150, 0, 32, ATTR_RO, {23'h0, PEER_TO_PEER, 1'b0, 3'(NUM_DOWN), 1'b0, 3'(port)});
+    f(r, REG_BUF_STATUS, 0, 32, ATTR_RO, down ? 32'h0 : 32'd1024);
+    f(r, 12'h158, 0, 32, ATTR_RO, 0);
+    f(r, 12'h15c, 0, 32, ATTR_RO, 0);
+    for (int reason = 0; reason < NUM_REASONS; reason++)
+    f(r, REG_REASON_COUNT0 + 4 * reason, 0, 32, ATTR_RO, 0, 1'b1);
+  endfunction
+
+  // Power-on reset, sticky registers included
+  function void reset();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      define_registers(p);
+      captured_bus[p] = 0;
+      link_up[p] = 1'b0;
+      fc_valid[p] = 1'b0;
+      contained[p] = 1'b0;
+      releasing[p] = 1'b0;
+      trigger_cycle[p] = -1;
+      close_cycle[p] = 0;
+      steady[p] = 1'b0;
+      log_fifo[p].delete();
+      log_records[p] = 0;
+      log_exact[p] = 1'b1;
+      port_wires[p] = 4'h0;
+      event_status[p] = 2'b00;
+    end
+    upstream_wires = 4'h0;
+    writes.delete();
+    discard_cycle = 0;
+    upstream_down_cycle = -100;
+    foreach (log_inexact[p]) log_inexact[p] = 1'b0;
+  endfunction
+
+  // Hot reset from an upstream link-down
+  function void hot_reset();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      regs[p].reset(1'b1);
+      captured_bus[p] = 0;
+      contained[p] = 1'b0;
+      trigger_cycle[p] = -1;
+      port_wires[p] = 4'h0;
+      event_status[p] = 2'b00;
+    end
+    upstream_wires = 4'h0;
+    writes.delete();
+  endfunction
+
+  // Bridge events: Data Link Layer State Changed and containment
+  function bit [1:0] bridge_events(int port, output bit [1:0] enabled);
+    bit [1:0] status;
+    status[0]  = regs[port].get(REG_SLOT_CONTROL, 24, 1);
+    status[1]  = regs[port].get(REG_CTN_STS, 0, 1);
+    enabled[0] = regs[port].get(REG_SLOT_CONTROL, 12, 1) && regs[port].get(REG_SLOT_CONTROL, 5, 1);
+    enabled[1] = regs[port].get(REG_CTN_CTL, 10, 1);
+    return status;
+  endfunction
+
+  // Recompute INTx wires and MSI events, expecting the messages they cause
+  function void update_interrupts();
+    bit [3:0] wires = 4'h0;
+    for (int k = 1; k < NUM_PORTS; k++) begin
+      bit [1:0] enabled;
+      bit [1:0] status = bridge_events(k, enabled);
+      bit [1:0] rising = status & ~event_status[k];
+      bit msi_on = regs[k].get(REG_MSI_CONTROL, 16, 1);
+      bit active = |(status & enabled);
+      event_status[k] = status;
+      regs[k].set(REG_COMMAND, 19, 1, active && !msi_on);
+      if (active && !msi_on && !regs[k].get(REG_COMMAND, 10, 1)) wires[(k-1)%4] = 1'b1;
+      if (msi_on && |(rising & enabled) && bus_master(k) && bus_master(0)) expect_msi(k);
+      if (port_open(k)) for (int i = 0; i < 4; i++) if (port_wires[k][i]) wires[(i+k-1)%4] = 1'b1;
+    end
+    for (int w = 0; w < 4; w++)
+    if (wires[w] != upstream_wires[w]) begin
+      qps_tlp message = new_message(
+          MSG_LOCAL, 8'(wires[w] ? MSG_ASSERT_INTA + w : MSG_DEASSERT_INTA + w), bridge_id(0)
+      );
+      expect_originated(0, message);
+    end
+    upstream_wires = wires;
+  endfunction
+
+  function void expect_msi(int port);
+    bit [63:0] address = {regs[port].read(REG_MSI_UPPER), regs[port].read(REG_MSI_ADDRESS)};
+    bit [15:0] data = regs[port].get(REG_MSI_DATA, 0, 16);
+    qps_tlp write = new_mem_write(address, 4, bridge_id(port));
+    write.payload = '{data[7:0], data[15:8], 8'h00, 8'h00};
+    expect_originated(0, write);
+  endfunction
+
+  // Register fields
+  function bit memory_enable(int port);
+    return regs[port].get(REG_COMMAND, 1, 1);
+  endfunction
+
+  function bit bus_master(int port);
+    return regs[port].get(REG_COMMAND, 2, 1);
+  endfunction
+
+  function bit serr_enable(int port);
+    return regs[port].get(REG_COMMAND, 8, 1);
+  endfunction
+
+  function int primary_bus(int port);
+    return regs[port].get(REG_BUS, 0, 8);
+  endfunction
+
+  function int secondary_bus(int port);
+    return regs[port].get(REG_BUS, 8, 8);
+  endfunction
+
+  function int subordinate_bus(int port);
+    return regs[port].get(REG_BUS, 16, 8);
+  endfunction
+
+  function bit bus_in_range(int port, int bus);
+    return bus >= secondary_bus(port) && bus <= subordinate_bus(port);
+  endfunction
+
+  function int max_payload(int port);
+    int code = regs[port].get(REG_DEVICE_CONTROL, 5, 3);
+    if (code > 2) code = 2;
+    return 128 << code;
+  endfunction
+
+  function bit ari_forwarding(int port);
+    return regs[port].get(REG_DEVICE_CONTROL_2, 5, 1);
+  endfunction
+
+  function bit bridge_serr(int port);
+    return regs[port].get(REG_BRIDGE_CONTROL, 17, 1);
+  endfunction
+
+  function bit [15:0] bridge_id(int port);
+    return make_id(captured_bus[port], port == 0 ? 0 : port - 1, 0);
+  endfunction
+
+  function bit ctn_control(int port, int bit_index);
+    return port != 0 && regs[port].get(REG_CTN_CTL, bit_index, 1);
+  endfunction
+
+  // Window claims
+  function bit claims(int port, bit [63:0] address);
+    bit [63:0] base = {32'h0, 12'(regs[port].get(REG_MEMORY, 4, 12)), 20'h0};
+    bit [63:0] limit = {32'h0, 12'(regs[port].get(REG_MEMORY, 20, 12)), 20'hfffff};
+    bit [63:0] pbase = {
+      regs[port].get(REG_PREFETCH_BASE_UPPER, 0, 32),
+      12'(regs[port].get(REG_PREFETCH, 4, 12)),
+      20'h0
+    };
+    bit [63:0] plimit = {
+      regs[port].get(REG_PREFETCH_LIMIT_UPPER, 0, 32),
+      12'(regs[port].get(REG_PREFETCH, 20, 12)),
+      20'hfffff
+    };
+    if (base <= limit && address >= base && address <= limit) return 1'b1;
+    if (pbase <= plimit && address >= pbase && address <= plimit) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A downstream port is open when its link is up, fc_valid is high and it is not contained
+  function bit port_open(int port);
+    return link_up[port] && fc_valid[port] && !contained[port];
+  endfunction
+
+  // Receive checks in their stated order
+  function int malformed_check(int port, qps_tlp tlp, int frame_dwords);
+    bit [7:0] fmt_type = {tlp.fmt, tlp.ftype};
+    bit valid_type;
+    int dwords = (tlp.length == 0) ? 1024 : int'(tlp.length);
+    if (frame_dwords < 3) return REASON_MALFORMED;
+    case (tlp.ftype)
+      TYPE_MEM, TYPE_MEM_LOCKED:
+      valid_type = (tlp.ftype == TYPE_MEM) ? tlp.fmt <= 3'b011 : tlp.fmt <= 3'b001;
+      TYPE_IO, TYPE_CFG0, TYPE_CFG1: valid_type = tlp.fmt inside {FMT_3DW, FMT_3DW_DATA};
+      TYPE_CPL, TYPE_CPL_LOCKED: valid_type = tlp.fmt inside {FMT_3DW, FMT_3DW_DATA};
+      TYPE_FETCH_ADD, TYPE_SWAP, TYPE_CAS: valid_type = tlp.fmt inside {FMT_3DW_DATA, FMT_4DW_DATA};
+      default:
+      valid_type = tlp.is_msg() && tlp.ftype[2:0] <= 3'b101 && tlp.fmt inside {FMT_4DW, FMT_4DW_DATA};
+    endcase
+    if (!valid_type) return REASON_MALFORMED;
+    return -1;
+  endfunction
+
+  function int malformed_after_credits(int port, qps_tlp tlp, int frame_dwords);
+    int dwords = (tlp.length == 0) ? 1024 : int'(tlp.length);
+    int expected = tlp.header_dwords() + (tlp.has_data() ? dwords : 0) + (tlp.td ? 1 : 0);
+    if (frame_dwords != expected) return REASON_MALFORMED;
+    if (tlp.has_data() && 4 * dwords > max_payload(port)) return REASON_MALFORMED;
+    if (tlp.is_mem()) begin
+      if (dwords == 1 && tlp.last_be != 0) return REASON_MALFORMED;
+      if (dwords > 1 && (tlp.first_be == 0 || tlp.last_be == 0)) return REASON_MALFORMED;
+    end
+    if (tlp.is_cfg() || tlp.is_io())
+      if (dwords != 1 || tlp.last_be != 0 || tlp.tc != 0) return REASON_MALFORMED;
+    if (tlp.is_atomic()) begin
+      int operand = (tlp.ftype == TYPE_CAS) ? 2 * dwords : 4 * dwords;
+      if (tlp.ftype == TYPE_CAS && !(dwords inside {2, 4, 8})) return REASON_MALFORMED;
+      if (tlp.ftype != TYPE_CAS && !(dwords inside {1, 2})) return REASON_MALFORMED;
+      if (tlp.ftype == TYPE_CAS) operand = 2 * dwords;
+      else operand = 4 * dwords;
+      if ((tlp.address % operand) != 0) return REASON_MALFORMED;
+    end
+    if (tlp.is_mem() || tlp.is_atomic())
+      if (int'(tlp.address[11:0]) + 4 * dwords > 4096) return REASON_MALFORMED;
+    return -1;
+  endfunction
+
+  // Error kind of a bridge becomes set, with its Device Status bits and message
+  function void set_error(int port, int kind);
+    bit was_set = regs[port].get(REG_ERR_STS, kind, 1);
+    int severity = regs[port].get(REG_ERR_SEV, 2 * kind, 2);
+    bit masked = regs[port].get(REG_ERR_MASK, kind, 1);
+    int status_bit = (severity == 0) ? 0 : (severity == 1) ? 1 : 2;
+    bit enabled;
+    regs[port].set(REG_ERR_STS, kind, 1, 1);
+    regs[port].set(REG_DEVICE_CONTROL, 16 + status_bit, 1, 1);
+    if (kind == KIND_UNSUPPORTED) regs[port].set(REG_DEVICE_CONTROL, 19, 1, 1);
+    if (was_set || masked) return;
+    case (status_bit)
+      0: enabled = regs[port].get(REG_DEVICE_CONTROL, 0, 1);
+      1: enabled = regs[port].get(REG_DEVICE_CONTROL, 1, 1) || serr_enable(port);
+      default: enabled = regs[port].get(REG_DEVICE_CONTROL, 2, 1) || serr_enable(port);
+    endcase
+    if (kind == KIND_UNSUPPORTED) enabled = enabled && regs[port].get(REG_DEVICE_CONTROL, 3, 1);
+    if (!enabled) return;
+    if (status_bit != 0) regs[port].set(REG_COMMAND, 30, 1, 1);
+    begin
+      bit [7:0] code = (status_bit == 0) ? MSG_ERR_COR : (status_bit == 1) ? MSG_ERR_NONFATAL :
+          MSG_ERR_FATAL;
+      qps_tlp message = new_message(MSG_TO_RC, code, bridge_id(port));
+      expect_originated(0, message);
+    end
+  endfunction
+
+  // A TLP the switch sends on its own
+  function void expect_originated(int port, qps_tlp tlp);
+    qps_expect item = new(SOURCE_SWITCH, null);
+    item.set_order(tlp);
+    if (port_closed_for(port)) item.add(drop_at(port, REASON_PORT_CLOSED, tlp));
+    else item.add(answer_at(port, tlp));
+    sb.expect_item(item);
+  endfunction
+
+  function bit port_closed_for(int port);
+    return port != 0 && !port_open(port);
+  endfunction
+
+  // Log a record in the log of a bridge
+  function void add_record(int port, int reason, int source, qps_tlp tlp);
+    log_record_t record;
+    bit [31:0] header[4];
+    byte_q_t bytes;
+    int dwords;
+    record.reason = reason;
+    record.source = source;
+    record.header = '{default: 32'h0};
+    if (tlp != null) begin
+      bytes  = (tlp.raw.size() > 0) ? tlp.raw : tlp.to_bytes();
+      dwords = bytes[0][5] ? 4 : 3;
+      for (int i = 0; i < dwords; i++)
+      if (4 * i + 3 < bytes.size())
+        record.header[i] = {bytes[4*i], bytes[4*i+1], bytes[4*i+2], bytes[4*i+3]};
+    end
+    log_records[port]++;
+    if (log_fifo[port].size() < 4) log_fifo[port].push_back(record);
+    sb.add_record(port, reason);
+  endfunction
+
+  // Completion the switch answers a request with
+  function qps_tlp answer_for(qps_tlp request, bit [2:0] status, bit [15:0] completer);
+    int byte_count = 4;
+    bit [6:0] lower = 7'h0;
+    qps_tlp cpl;
+    if (request.is_mem_read()) begin
+      byte_count = request.request_byte_count();
+      lower = {request.address[6:2], 2'(request.first_be == 0 ? 0 : request.first_be_offset())};
+    end else if (request.is_atomic()) begin
+      byte_count = 4 * request.payload_dwords();
+      if (request.ftype == TYPE_CAS) byte_count = byte_count / 2;
+    end
+    cpl = new_completion(request, completer, status, byte_count, lower, 0);
+    cpl.length = 0;
+    return cpl;
+  endfunction
+
+  // Route a TLP that passed the receive checks
+  function qps_route_result route(int port, qps_tlp tlp);
+    qps_route_result result = new();
+    result.kind = ROUTE_FORWARD;
+    result.out = tlp;
+    result.answer_bridge = port;
+    result.error_kind = KIND_UNSUPPORTED;
+    result.peer = 1'b0;
+
+    // Configuration requests
+    if (tlp.is_cfg()) begin
+      int bus = tlp.dest_id[15:8];
+      int device = tlp.dest_id[7:3];
+      int function_number = tlp.dest_id[2:0];
+      if (port != 0) return unsupported(result, tlp);
+      if (tlp.is_cfg0()) begin
+        if (device == 0 && function_number == 0) begin
+          result.kind = ROUTE_LOCAL_CFG;
+          result.port = 0;
+          return result;
+        end
+        return unsupported(result, tlp);
+      end
+      if (bus == secondary_bus(0)) begin
+        if (device < NUM_DOWN && function_number == 0) begin
+          result.kind = ROUTE_LOCAL_CFG;
+          result.port = device + 1;
+          return result;
+        end
+        return unsupported(result, tlp);
+      end
+      for (int k = 1; k < NUM_PORTS; k++)
+      if (bus == secondary_bus(k)) begin
+        if (device == 0 || ari_forwarding(k)) begin
+          result.port = k;
+          result.out = tlp.copy();
+          result.out.ftype = TYPE_CFG0;
+          return result;
+        end
+        result.answer_bridge = k;
+        return unsupported(result, tlp);
+      end
+      for (int k = 1; k < NUM_PORTS; k++)
+      if (bus > secondary_bus(k) && bus <= subordinate_bus(k)) begin
+        result.port = k;
+        return result;
+      end
+      return unsupported(result, tlp);
+    end
+
+    if (tlp.is_io() || tlp.ftype == TYPE_MEM_LOCKED) return unsupported(result, tlp);
+
+    // Completions
+    if (tlp.is_cpl()) begin
+      int bus = tlp.requester_id[15:8];
+      if (port == 0) begin
+        for (int k = 1; k < NUM_PORTS; k++)
+        if (bus_in_range(k, bus)) begin
+          result.port = k;
+          return result;
+        end
+        return drop(result, REASON_UNEXPECTED_CPL, KIND_UNEXPECTED_CPL);
+      end
+      for (int j = 1; j < NUM_PORTS; j++)
+      if (j != port && bus_in_range(j, bus)) begin
+        if (!PEER_TO_PEER) return drop(result, REASON_ACCESS, KIND_ACCESS);
+        result.port = j;
+        result.peer = 1'b1;
+        return result;
+      end
+      if (!bus_in_range(0, bus)) begin
+        result.port = 0;
+        return result;
+      end
+      return drop(result, REASON_UNEXPECTED_CPL, KIND_UNEXPECTED_CPL);
+    end
+
+    // Messages
+    if (tlp.is_msg()) begin
+      case (tlp.msg_routing())
+        MSG_TO_RC, MSG_GATHER: begin
+          if (port == 0) return unsupported(result, tlp);
+          if (tlp.msg_code inside {MSG_ERR_COR, MSG_ERR_NONFATAL, MSG_ERR_FATAL}) begin
+            if (tlp.msg_code != MSG_ERR_COR) regs[port].set(REG_SECONDARY_STATUS, 30, 1, 1);
+            if (!bridge_serr(port)) return drop(result, REASON_ERROR_MSG, -1);
+          end
+          result.port = 0;
+          return result;
+        end
+        MSG_BY_ADDR: return route_memory(port, tlp, result);
+        MSG_BY_ID: begin
+          int bus = tlp.address[63:56];
+          if (port == 0) begin
+            for (int k = 1; k < NUM_PORTS; k++)
+            if (bus_in_range(k, bus)) begin
+              result.port = k;
+              return result;
+            end
+            if (bus == secondary_bus(0) || tlp.address[63:48] == bridge_id(0))
+              return local_message(result, tlp, port);
+            return unsupported(result, tlp);
+          end
+          if (bus == secondary_bus(0)) return local_message(result, tlp, port);
+          for (int j = 1; j < NUM_PORTS; j++)
+          if (j != port && bus_in_range(j, bus)) return peer(port, j, tlp, result);
+          if (!bus_in_range(0, bus)) begin
+            result.port = 0;
+            return result;
+          end
+          return unsupported(result, tlp);
+        end
+        MSG_BCAST: begin
+          if (port != 0) return unsupported(result, tlp);
+          result.kind = ROUTE_BROADCAST;
+          return result;
+        end
+        default: return local_message(result, tlp, port);
+      endcase
+    end
+
+    // Memory requests and AtomicOps
+    return route_memory(port, tlp, result);
+  endfunction
+
+  function qps_route_result local_message(qps_route_result result, qps_tlp tlp, int port);
+    if (tlp.msg_code == MSG_VENDOR_0) return unsupported(result, tlp);
+    result.kind = ROUTE_CONSUME;
+    if (port != 0 && tlp.msg_routing() == MSG_LOCAL && tlp.msg_code >= MSG_ASSERT_INTA &&
+        tlp.msg_code <= MSG_DEASSERT_INTA + 3 && port_open(
+            port
+        )) begin
+      port_wires[port][tlp.msg_code[1:0]] = (tlp.msg_code < MSG_DEASSERT_INTA);
+      update_interrupts();
+    end
+    return result;
+  endfunction
+
+  function qps_route_result route_memory(int port, qps_tlp tlp, qps_route_result result);
+    bit [63:0] address = tlp.address;
+    if (port == 0) begin
+      if (!memory_enable(0) || !claims(0, address)) return unsupported(result, tlp);
+      for (int k = 1; k < NUM_PORTS; k++)
+      if (claims(k, address) && memory_enable(k)) begin
+        result.port = k;
+        return result;
+      end
+      return unsupported(result, tlp);
+    end
+    if (claims(port, address) || !bus_master(port)) return unsupported(result, tlp);
+    for (int j = 1; j < NUM_PORTS; j++)
+    if (j != port && claims(j, address) && memory_enable(j)) return peer(port, j, tlp, result);
+    if (claims(0, address) || !bus_master(0)) return unsupported(result, tlp);
+    result.port = 0;
+    return result;
+  endfunction
+
+  // Peer request or ID-routed peer message under access control
+  function qps_route_result peer(int port, int target, qps_tlp tlp, qps_route_result result);
+    if (regs[port].get(REG_ACC_CTL, 1, 1)) begin
+      if (!bus_master(0)) return unsupported(result, tlp);
+      result.port = 0;
+      return result;
+    end
+    if (regs[port].get(REG_EGR_CTL_VEC, target, 1)) begin
+      result.error_kind = KIND_ACCESS;
+      if (tlp.tlp_class() == CLASS_NP) begin
+        result.kind = ROUTE_CA;
+        return result;
+      end
+      return drop(result, REASON_ACCESS, KIND_ACCESS);
+    end
+    result.port = target;
+    result.peer = 1'b1;
+    return result;
+  endfunction
+
+  function qps_route_result unsupported(qps_route_result result, qps_tlp tlp);
+    result.error_kind = KIND_UNSUPPORTED;
+    if (tlp.tlp_class() == CLASS_NP) begin
+      result.kind = ROUTE_UR;
+      return result;
+    end
+    return drop(result, REASON_UNSUPPORTED, KIND_UNSUPPORTED);
+  endfunction
+
+  function qps_route_result drop(qps_route_result result, int reason, int kind);
+    result.kind = ROUTE_DROP;
+    result.reason = reason;
+    result.error_kind = kind;
+    return result;
+  endfunction
+
+  // Answer a request through the completion path of its port
+  function void add_answer(qps_expect item, int port, qps_tlp cpl);
+    if (port_closed_for(port)) item.add(drop_at(port, REASON_PORT_CLOSED, cpl));
+    else item.add(answer_at(port, cpl));
+  endfunction
+
+  // Outcome of a TLP toward a port that is closed or closes
+  function void add_closed_outcome(qps_expect item, int source, int target, qps_tlp tlp);
+    if (item.ingress == null) begin
+      item.add(drop_at(target, REASON_PORT_CLOSED, tlp));
+      return;
+    end
+    if (tlp.tlp_class() == CLASS_NP) begin
+      bit [2:0] status = (contained[target] && regs[target].get(
+          REG_CTN_CTL, 9, 1
+      )) ? CPL_CA : CPL_UR;
+      qps_tlp cpl = answer_for(tlp, status, bridge_id(target));
+      if (tlp.ftype == TYPE_MEM_LOCKED) cpl.ftype = TYPE_CPL_LOCKED;
+      add_answer(item, source, cpl);
+      if (status == CPL_CA) item.alts[item.alts.size()-1].abort_bridge = target;
+    end else begin
+      item.add(drop_at(target, REASON_PORT_CLOSED, tlp));
+    end
+  endfunction
+
+  // Predict the outcome of one received TLP
+  function void ingress(int port, qps_rx_item rx);
+    byte_q_t frame = rx.tlp.to_bytes();
+    qps_tlp tlp = qps_tlp::from_bytes(frame);
+    qps_expect item;
+    int frame_dwords = frame.size() / 4;
+    int reason;
+    qps_route_result result;
+
+    // A TLP that meets the hot reset may be discarded, with or without its record
+    if (rx.end_cycle >= upstream_down_cycle - 2 && rx.end_cycle <= upstream_down_cycle + 4) begin
+      log_inexact[port] = 1'b1;
+      return;
+    end
+    item = new(port, tlp);
+
+    // Contained at sop
+    if (port != 0 && trigger_cycle[port] >= 0 && rx.start_cycle > trigger_cycle[port]) begin
+      finish_drop(item, port, REASON_CONTAINED, -1, tlp);
+      return;
+    end
+
+    // Truncated by the gap limit
+    if (rx.truncated) begin
+      finish_drop(item, port, REASON_TRUNCATED, KIND_MALFORMED, tlp);
+      trigger(port, TRIGGER_MALFORMED, rx.truncate_cycle);
+      return;
+    end
+
+    // Malformed and overflow
+    reason = malformed_check(port, tlp, frame_dwords);
+    if (reason < 0 && rx.over_credit) reason = REASON_OVERFLOW;
+    if (reason < 0) reason = malformed_after_credits(port, tlp, frame_dwords);
+    if (reason == REASON_OVERFLOW) begin
+      finish_drop(item, port, REASON_OVERFLOW, KIND_OVERFLOW, tlp);
+      trigger(port, TRIGGER_OVERFLOW, rx.end_cycle);
+      return;
+    end
+    if (reason == REASON_MALFORMED) begin
+      finish_drop(item, port, REASON_MALFORMED, KIND_MALFORMED, tlp);
+      trigger(port, TRIGGER_MALFORMED, rx.end_cycle);
+      return;
+    end
+
+    // Contained in flight
+    if (port != 0 && trigger_cycle[port] >= 0 && rx.start_cycle <= trigger_cycle[port]) begin
+      finish_drop(item, port, REASON_CONTAINED, -1, tlp);
+      return;
+    end
+
+    // Poisoned TLPs
+    if (tlp.ep) begin
+      set_error(port, KIND_POISONED);
+      if (port == 0) regs[0].set(REG_COMMAND, 31, 1, 1);
+      else regs[port].set(REG_SECONDARY_STATUS, 31, 1, 1);
+      if (port != 0 && tlp.is_mem_write() && ctn_control(port, 1) && ctn_control(port, 8)) begin
+        finish_drop(item, port, REASON_POISONED, -1, tlp);
+        trigger(port, TRIGGER_POISON, rx.end_cycle);
+        return;
+      end
+    end
+
+    // Source validation on downstream ports
+    if (port != 0 && regs[port].get(REG_ACC_CTL, 0, 1)) begin
+      int bus = tlp.is_cpl() ? tlp.completer_id[15:8] : tlp.requester_id[15:8];
+      if (!bus_in_range(port, bus)) begin
+        set_error(port, KIND_ACCESS);
+        if (tlp.tlp_class() == CLASS_NP) begin
+          answer(item, port, tlp, CPL_CA, bridge_id(port));
+          regs[port].set(REG_SECONDARY_STATUS, 27, 1, 1);
+          finish(item, tlp, port);
+        end else finish_drop(item, port, REASON_ACCESS, -1, tlp);
+        return;
+      end
+    end
+
+    result = route(port, tlp);
+    case (result.kind)
+      ROUTE_DROP: begin
+        if (result.error_kind >= 0) set_error(port, result.error_kind);
+        finish_drop(item, port, result.reason, -1, tlp);
+        return;
+      end
+      ROUTE_UR: begin
+        set_error(port, KIND_UNSUPPORTED);
+        answer(item, port, tlp, CPL_UR, bridge_id(result.answer_bridge));
+      end
+      ROUTE_CA: begin
+        set_error(port, KIND_ACCESS);
+        answer(item, port, tlp, CPL_CA, bridge_id(port));
+        regs[port].set(REG_SECONDARY_STATUS, 27, 1, 1);
+      end
+      ROUTE_CONSUME:   item.add(nothing());
+      ROUTE_LOCAL_CFG: local_config(item, port, tlp, result.port);
+      ROUTE_BROADCAST: begin
+        broadcast(item, port, tlp);
+        return;
+      end
+      default: begin
+        item.barrier_free = 1'b0;
+        set_ido(item, port, result.out);
+        if (port_closed_for(result.port)) add_closed_outcome(item, port, result.port, tlp);
+        else item.add(forward_to(result.port, result.out));
+      end
+    endcase
+    finish(item, tlp, port);
+  endfunction
+
+  // IDO exception depends on the enables of the ingress bridge
+  function void set_ido(qps_expect item, int port, qps_tlp tlp);
+    bit enable = tlp.is_cpl() ? regs[port].get(
+        REG_DEVICE_CONTROL_2, 9, 1
+    ) : regs[port].get(
+        REG_DEVICE_CONTROL_2, 8, 1
+    );
+    item.id_based = tlp.ido && enable;
+  endfunction
+
+  function void answer(qps_expect item, int port, qps_tlp tlp, bit [2:0] status,
+                       bit [15:0] completer);
+    qps_tlp cpl = answer_for(tlp, status, completer);
+    if (tlp.ftype == TYPE_MEM_LOCKED) cpl.ftype = TYPE_CPL_LOCKED;
+    if (item.source != SOURCE_CONFIG) begin
+      item.source  = SOURCE_SWITCH;
+      item.ordered = 1'b0;
+    end
+    item.set_order(cpl);
+    add_answer(item, port, cpl);
+  endfunction
+
+  // Local configuration access, applied when its completion leaves
+  function void local_config(qps_expect item, int port, qps_tlp tlp, int bridge);
+    int offset = 4 * tlp.register_number;
+    qps_tlp cpl;
+    bit [15:0] completer = tlp.dest_id;
+    item.source  = SOURCE_CONFIG;
+    item.ordered = 1'b1;
+    if (tlp.has_data() && tlp.ep) begin
+      answer(item, port, tlp, CPL_UR, completer);
+      return;
+    end
+    if (tlp.has_data()) begin
+      qps_cfg_write write = new();
+      write.bridge = bridge;
+      write.offset = offset;
+      write.data = {tlp.payload[3], tlp.payload[2], tlp.payload[1], tlp.payload[0]};
+      write.be = tlp.first_be;
+      write.bus = tlp.dest_id[15:8];
+      writes[item.seq] = write;
+      if (offset == REG_CTN_STS && write.be[0] && write.data[0]) releasing[bridge] = 1'b1;
+      cpl = new_completion(tlp, completer, CPL_SC, 4, 7'h0, 0);
+      item.set_order(cpl);
+      item.barrier_free = 1'b1;
+      item.add(answer_at(port, cpl));
+    end else begin
+      bit [31:0] value = read_register(bridge, offset);
+      bit [31:0] known = known_bits(bridge, offset);
+      qps_outcome outcome;
+      cpl = new_completion(tlp, completer, CPL_SC, 4, 7'h0, 1);
+      for (int b = 0; b < 4; b++) cpl.payload.push_back(value[8*b+:8]);
+      item.set_order(cpl);
+      outcome = answer_at(port, cpl);
+      for (int b = 0; b < 4; b++)
+      if (known[8*b+:8] != 8'hff) outcome.ignore_payload_bits(b, ~known[8*b+:8]);
+      item.add(outcome);
+    end
+  endfunction
+
+  // Register value as a read would return it now
+  function bit [31:0] read_register(int bridge, int offset);
+    bit [31:0] value = regs[bridge].read(offset);
+    int total = log_records[bridge];
+    if (offset >= REG_REASON_COUNT0 && offset < REG_REASON_COUNT0 + 4 * NUM_REASONS)
+      return sb.record_count(bridge, (offset - REG_REASON_COUNT0) / 4);
+    if (offset == REG_LOG_CTL) return {value[31:3], 3'(log_fifo[bridge].size())};
+    if (offset == REG_LOG_FULL_DROPS) return total - log_fifo[bridge].size();
+    if (offset == REG_LOG_INFO)
+      return (log_fifo[bridge].size() == 0) ? 32'h0 :
+          {21'h0, 3'(log_fifo[bridge][0].source), 4'(log_fifo[bridge][0].reason), 3'h0, 1'b1};
+    if (offset >= REG_LOG_HDR0 && offset < REG_LOG_HDR0 + 16)
+      return (log_fifo[bridge].size() == 0) ? 32'h0 :
+          log_fifo[bridge][0].header[(offset-REG_LOG_HDR0)/4];
+    return value;
+  endfunction
+
+  // Bits of a read the model can predict now
+  function bit [31:0] known_bits(int bridge, int offset);
+    bit [31:0] known = regs[bridge].known(offset);
+    bit settled = (unsettled_records(bridge) == 0) && !log_inexact[bridge];
+    if (offset >= REG_LOG_CTL && offset < REG_LOG_CTL + 28 && (!settled || !log_exact[bridge]))
+      known = 32'h0;
+    if (offset == REG_LOG_CTL && (!settled || !log_exact[bridge])) known = 32'hffff_fff8;
+    if (offset >= REG_REASON_COUNT0 && offset < REG_REASON_COUNT0 + 4 * NUM_REASONS && !settled)
+      known = 32'h0;
+    if (offset == REG_BUF_STATUS && bridge == 0 && !idle()) known = 32'h0;
+    if (offset == REG_ERR_STS && !settled) known = 32'h0;
+    if (offset == REG_CTN_STS) known &= 32'hffff_fdc1;
+    return known;
+  endfunction
+
+  // Records that are still open at this log
+  function int unsettled_records(int bridge);
+    int count = 0;
+    foreach (sb.pending[i])
+    foreach (sb.pending[i].alts[a])
+    if (sb.pending[i].alts[a].kind == OUT_DROP && sb.pending[i].alts[a].port == bridge) count++;
+    return count;
+  endfunction
+
+  function bit idle();
+    return sb.pending.size() == 0;
+  endfunction
+
+  // Broadcast to every open downstream port
+  function void broadcast(qps_expect item, int port, qps_tlp tlp);
+    bit any = 1'b0;
+    for (int k = 1; k < NUM_PORTS; k++) begin
+      if (!port_open(k)) continue;
+      begin
+        qps_expect copy_item = new(port, tlp);
+        copy_item.add(forward_to(k, tlp));
+        sb.expect_item(copy_item);
+        any = 1'b1;
+      end
+    end
+    if (tlp.ep) add_record(port, REASON_POISONED, port, tlp);
+  endfunction
+
+  function void finish(qps_expect item, qps_tlp tlp, int port);
+    if (tlp.ep) add_record(port, REASON_POISONED, port, tlp);
+    sb.expect_item(item);
+  endfunction
+
+  // A drop decided at once
+  function void finish_drop(qps_expect item, int port, int reason, int kind, qps_tlp tlp);
+    if (kind >= 0) set_error(port, kind);
+    add_record(port, reason, port, tlp);
+    qps_report::debug($sformatf("model: port %0d drops %s reason %0d", port, tlp.sprint(), reason));
+  endfunction
+
+  // Containment trigger on a downstream port
+  function void trigger(int port, int which, longint cycle);
+    if (port == 0) return;
+    if (!ctn_control(port, which)) return;
+    regs[port].set(REG_CTN_STS, 1 + which, 1, 1);
+    if (contained[port]) return;
+    contained[port] = 1'b1;
+    trigger_cycle[port] = cycle;
+    regs[port].set(REG_CTN_STS, 0, 1, 1);
+    port_wires[port] = 4'h0;
+    qps_report::info($sformatf("model: port %0d contained by trigger %0d at %0d", port, which, cycle
+                     ));
+    port_closes(port);
+    update_interrupts();
+  endfunction
+
+  // Pending TLPs toward a closing port may still leave or are taken back
+  function void port_closes(int port);
+    close_cycle[port] = qps_report::cycle;
+    regs[port].set(REG_CTN_STS, 8, 1, 1);
+    foreach (sb.pending[i]) begin
+      qps_expect item = sb.pending[i];
+      int count = item.alts.size();
+      for (int a = 0; a < count; a++) begin
+        qps_outcome alt = item.alts[a];
+        if (alt.port != port || !(alt.kind inside {OUT_FORWARD, OUT_ANSWER})) continue;
+        if (alt.kind == OUT_ANSWER) item.add(drop_at(port, REASON_PORT_CLOSED, alt.tlp));
+        else if (item.ingress != null && item.ingress.is_msg() &&
+                 item.ingress.msg_routing() == MSG_BCAST)
+          item.add(nothing());
+        else add_closed_outcome(item, item.source, port, item.ingress);
+      end
+    end
+  endfunction
+
+  // Commit a configuration write when its completion has left, or log a drop settled at the end
+  virtual function void met(qps_expect item, int alternative);
+    qps_cfg_write write;
+    qps_outcome   outcome = item.alts[alternative];
+    if (outcome.kind == OUT_DROP) begin
+      if (item.source >= 0) add_record(outcome.port, outcome.reason, item.source, item.ingress);
+      else add_record(outcome.port, outcome.reason, 7, outcome.tlp);
+      return;
+    end
+
+    // A CA for a closed port, sent toward the bridge's primary side
+    if (outcome.kind == OUT_ANSWER && outcome.abort_bridge >= 0)
+      regs[outcome.abort_bridge].set(REG_COMMAND, 27, 1, 1);
+    if (!writes.exists(item.seq)) return;
+    write = writes[item.seq];
+    writes.delete(item.seq);
+    apply_write(write);
+  endfunction
+
+  function void apply_write(qps_cfg_write write);
+    int bridge = write.bridge;
+    bit release_port = 1'b0;
+    captured_bus[bridge] = write.bus;
+    if (write.offset == REG_CTN_STS && write.be[0] && write.data[0] && contained[bridge])
+      release_port = 1'b1;
+    if (write.offset == REG_CTN_STS) releasing[bridge] = 1'b0;
+    regs[bridge].write(write.offset, write.data, write.be);
+
+    // Log FIFO actions
+    if (write.offset == REG_LOG_CTL && write.be[1]) begin
+      if (write.data[8] && log_fifo[bridge].size() > 0) begin
+        void'(log_fifo[bridge].pop_front());
+        log_exact[bridge] = log_exact[bridge] && log_records[bridge] <= 4;
+      end
+      if (write.data[9]) begin
+        log_records[bridge] = log_fifo[bridge].size();
+        for (int reason = 0; reason < NUM_REASONS; reason++)
+        if (sb.records.exists(bridge)) sb.records[bridge][reason] = 0;
+      end
+    end
+
+    if (release_port) begin
+      contained[bridge] = 1'b0;
+      trigger_cycle[bridge] = -1;
+      regs[bridge].set(REG_CTN_STS, 1, 5, 0);
+      qps_report::info($sformatf("model: port %0d released", bridge));
+    end
+    update_interrupts();
+  endfunction
+
+  // Link events from the port models
+  function void link_changed(int port, bit up);
+    if (port == 0) begin
+      if (!up) begin
+        link_up[0] = 1'b0;
+        upstream_down();
+      end else link_up[0] = 1'b1;
+      return;
+    end
+    regs[port].set(REG_SLOT_CONTROL, 24, 1, 1);
+    if (up) begin
+      link_up[port] = 1'b1;
+      steady[port]  = 1'b1;
+      regs[port].set(REG_CTN_STS, 8, 1, 0);
+      update_interrupts();
+      return;
+    end
+    link_up[port] = 1'b0;
+    port_wires[port] = 4'h0;
+    if (env.dll[port].vif.cb.link_disable === 1'b1 || env.dll[port].vif.cb.hot_reset === 1'b1 ||
+        env.dll[port].vif.cb.fc_valid !== 1'b1)
+      steady[port] = 1'b0;
+    if (steady[port] && fc_valid[port]) begin
+      set_error(port, KIND_SURPRISE_DOWN);
+      trigger(port, TRIGGER_SURPRISE, qps_report::cycle);
+    end
+    steady[port] = 1'b0;
+    port_closes(port);
+    update_interrupts();
+  endfunction
+
+  // Upstream link-down resets the switch and discards what it holds
+  // A TLP can still complete in the cycle the link falls, so the discard waits a few cycles
+  function void upstream_down();
+    qps_report::info("model: upstream link down, hot reset");
+    hot_reset();
+    foreach (sb.pending[i]) sb.pending[i].add(nothing());
+    discard_cycle = qps_report::cycle + 4;
+    upstream_down_cycle = qps_report::cycle;
+  endfunction
+
+  // A TLP cut off by its link is nullified, unless the gap limit ended it first
+  function void ingress_aborted(int port, qps_rx_item rx);
+    if (rx.truncated && rx.truncate_cycle <= rx.end_cycle) begin
+      qps_tlp tlp = qps_tlp::from_bytes(rx.tlp.to_bytes());
+      qps_expect item = new(port, tlp);
+      if (port != 0 && trigger_cycle[port] >= 0 && rx.start_cycle > trigger_cycle[port]) begin
+        finish_drop(item, port, REASON_CONTAINED, -1, tlp);
+        return;
+      end
+      finish_drop(item, port, REASON_TRUNCATED, KIND_MALFORMED, tlp);
+      trigger(port, TRIGGER_MALFORMED, rx.truncate_cycle);
+    end
+  endfunction
+
+  // Track the outputs that make a link-down a surprise, and the link status fields
+  function void step();
+    if (discard_cycle > 0 && qps_report::cycle >= discard_cycle) begin
+      sb.discard_all(1'b0);
+      discard_cycle = 0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      virtual qps_port_if vif = env.dll[p].vif;
+      bit valid_now = (vif.cb.fc_valid === 1'b1);
+      if (p != 0) begin
+        bit disable_now = (vif.cb.link_disable === 1'b1);
+        bit reset_now = (vif.cb.hot_reset === 1'b1);
+
+        // A contained port sends nothing and holds its link off from T + 16
+        if (contained[p] && !releasing[p] && trigger_cycle[p] >= 0 &&
+            qps_report::cycle > trigger_cycle[p] + 18) begin
+          if (env.dll[p].tx.accepted_now)
+            qps_report::error($sformatf(
+                              "port %0d: transmit beat accepted %0d cycles after containment",
+                              p,
+                              qps_report::cycle - trigger_cycle[p]
+                              ));
+          if (!disable_now || valid_now)
+            qps_report::error($sformatf(
+                              "port %0d: link_disable %0d fc_valid %0d %0d cycles after containment",
+                              p,
+                              disable_now,
+                              valid_now,
+                              qps_report::cycle - trigger_cycle[p]
+                              ));
+        end
+        if (!valid_now || disable_now || reset_now || regs[p].get(
+                REG_LINK_CONTROL, 4, 1
+            ) || regs[p].get(
+                REG_BRIDGE_CONTROL, 22, 1
+            ))
+          steady[p] = 1'b0;
+        if (fc_valid[p] && !valid_now) port_closes(p);
+        regs[p].set(REG_LINK_CONTROL, 29, 1, env.dll[p].link_up);
+        regs[p].set(REG_SLOT_CONTROL, 22, 1, env.dll[p].link_up);
+        regs[p].set(REG_CTN_STS, 8, 1, !(env.dll[p].link_up && valid_now && !contained[p]));
+      end
+      fc_valid[p] = valid_now;
+      regs[p].set(REG_LINK_CONTROL, 16, 4, vif.link_speed);
+      regs[p].set(REG_LINK_CONTROL, 20, 6, vif.link_width);
+    end
+  endfunction
+
+  // Read the log counters of every bridge; the model predicts the values
+  task check_records(qps_test test);
+    bit [31:0] value;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int reason = 0; reason < NUM_REASONS; reason++)
+      test.read_bridge(p, REG_REASON_COUNT0 + 4 * reason, value);
+      test.read_bridge(p, REG_LOG_CTL, value);
+      test.read_bridge(p, REG_LOG_FULL_DROPS, value);
+      test.read_bridge(p, REG_LOG_INFO, value);
+    end
+    test.read_bridge(0, REG_BUF_STATUS, value);
+  endtask
+endclass

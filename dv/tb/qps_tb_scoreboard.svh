@@ -1,0 +1,335 @@
+// Expected outcomes and the scoreboard
+
+typedef enum int {
+  OUT_FORWARD,
+  OUT_ANSWER,
+  OUT_DROP,
+  OUT_NONE
+} outcome_e;
+
+// Source numbers of TLPs the switch originates
+localparam int SOURCE_SWITCH = -1;
+localparam int SOURCE_CONFIG = -2;
+
+// One acceptable outcome of a TLP
+class qps_outcome;
+  outcome_e kind;
+  int port;
+  int reason;
+  qps_tlp tlp;
+  byte_q_t bytes;
+  byte_q_t mask;
+  int abort_bridge;
+
+  function new(outcome_e kind, int port, qps_tlp tlp = null, int reason = -1);
+    this.kind = kind;
+    this.port = port;
+    this.tlp = tlp;
+    this.reason = reason;
+    abort_bridge = -1;
+    if (tlp != null) bytes = tlp.to_bytes();
+  endfunction
+
+  // Leave a payload byte out of the comparison
+  function void ignore_payload_bits(int payload_byte, byte unsigned bits);
+    int k = 4 * tlp.header_dwords() + payload_byte;
+    if (mask.size() == 0) for (int i = 0; i < bytes.size(); i++) mask.push_back(8'hff);
+    if (k < mask.size()) mask[k] = mask[k] & ~bits;
+  endfunction
+
+  function bit accepts(qps_tlp actual);
+    if (actual.raw.size() != bytes.size()) return 1'b0;
+    for (int i = 0; i < bytes.size(); i++) begin
+      byte unsigned m = (mask.size() > 0) ? mask[i] : 8'hff;
+      if (((actual.raw[i] ^ bytes[i]) & m) != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Header bytes that differ, for messages about near misses
+  function string differences(qps_tlp actual);
+    string text = "";
+    int shown = 0;
+    if (actual.raw.size() != bytes.size())
+      text = $sformatf("size %0d, expected %0d; ", actual.raw.size(), bytes.size());
+    for (int i = 0; i < bytes.size() && i < actual.raw.size() && shown < 8; i++) begin
+      byte unsigned m = (mask.size() > 0) ? mask[i] : 8'hff;
+      if (((actual.raw[i] ^ bytes[i]) & m) != 0) begin
+        text = {text, $sformatf("byte %0d %02h exp %02h; ", i, actual.raw[i], bytes[i])};
+        shown++;
+      end
+    end
+    return text;
+  endfunction
+
+  function string sprint();
+    case (kind)
+      OUT_FORWARD: return $sformatf("forward to port %0d: %s", port, tlp.sprint());
+      OUT_ANSWER: return $sformatf("answer at port %0d: %s", port, tlp.sprint());
+      OUT_DROP: return $sformatf("drop at port %0d reason %0d", port, reason);
+      default: return "nothing visible";
+    endcase
+  endfunction
+endclass
+
+function automatic qps_outcome forward_to(int port, qps_tlp tlp);
+  qps_outcome outcome = new(OUT_FORWARD, port, tlp);
+  return outcome;
+endfunction
+
+function automatic qps_outcome answer_at(int port, qps_tlp tlp);
+  qps_outcome outcome = new(OUT_ANSWER, port, tlp);
+  return outcome;
+endfunction
+
+function automatic qps_outcome drop_at(int port, int reason, qps_tlp tlp = null);
+  qps_outcome outcome = new(OUT_DROP, port, tlp, reason);
+  return outcome;
+endfunction
+
+function automatic qps_outcome nothing();
+  qps_outcome outcome = new(OUT_NONE, -1);
+  return outcome;
+endfunction
+
+typedef class qps_expect;
+
+// Action run when an outcome is met
+virtual class qps_commit_hook;
+  pure virtual function void met(qps_expect item, int alternative);
+endclass
+
+// Everything predicted for one ingress TLP, or one TLP the switch originates
+class qps_expect;
+  static longint next_seq = 0;
+  longint seq;
+  int source;
+  longint cycle;
+  qps_tlp ingress;
+  qps_outcome alts[$];
+  tlp_class_e kind;
+  bit relaxed;
+  bit id_based;
+  bit [15:0] order_id;
+  bit [23:0] transaction;
+  bit barrier_free;
+  bit ordered;
+
+  bit met;
+  int met_alt;
+  longint met_cycle;
+  bit resolved;
+  longint passed_by[$];
+
+  function new(int source, qps_tlp ingress);
+    seq = next_seq++;
+    this.source = source;
+    this.ingress = ingress;
+    cycle = qps_report::cycle;
+    ordered = (source >= 0);
+    if (ingress != null) set_order(ingress);
+  endfunction
+
+  // Ordering attributes of the TLP as it leaves
+  function void set_order(qps_tlp tlp);
+    kind = tlp.tlp_class();
+    relaxed = tlp.ro;
+    id_based = 1'b0;
+    order_id = tlp.ordering_id();
+    transaction = {tlp.requester_id, tlp.tag};
+  endfunction
+
+  function void add(qps_outcome outcome);
+    alts.push_back(outcome);
+  endfunction
+
+  function bit can_forward(int port);
+    foreach (alts[i]) if (alts[i].kind == OUT_FORWARD && alts[i].port == port) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit can_vanish();
+    foreach (alts[i]) if (alts[i].kind inside {OUT_DROP, OUT_NONE}) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function string sprint();
+    string text = $sformatf("#%0d from %0d at %0d", seq, source, cycle);
+    if (ingress != null) text = {text, ": ", ingress.sprint()};
+    foreach (alts[i]) text = {text, "\n      or ", alts[i].sprint()};
+    return text;
+  endfunction
+endclass
+
+// Drop record count expected at one port and reason
+typedef struct {
+  int port;
+  int reason;
+} record_key_t;
+
+class qps_scoreboard;
+  int num_ports;
+  qps_expect pending[$];
+  qps_expect done[$];
+  int matched_count;
+  longint last_delivery;
+
+  // Records per port and reason, and the model that writes them
+  int records[int][int];
+  qps_commit_hook model;
+
+  function new(int num_ports);
+    this.num_ports = num_ports;
+  endfunction
+
+  function void expect_item(qps_expect item);
+    pending.push_back(item);
+    qps_report::debug($sformatf("expect %s", item.sprint()));
+  endfunction
+
+  // Decide whether a TLP may leave ahead of an earlier one on its path
+  function bit forbidden_pass(qps_expect later, qps_expect earlier);
+    if (earlier.kind == CLASS_P) begin
+      if (later.kind == CLASS_P) return 1'b1;
+      if (later.kind == CLASS_CPL && (later.relaxed || later.barrier_free)) return 1'b0;
+      if (later.id_based && later.order_id != earlier.order_id) return 1'b0;
+      return 1'b1;
+    end
+    return earlier.kind == later.kind;
+  endfunction
+
+  function void record_ordering(qps_expect item, int port);
+    foreach (pending[i]) begin
+      qps_expect other = pending[i];
+      if (other.met || other == item || !other.ordered || !item.ordered) continue;
+      if (other.source != item.source || other.seq > item.seq) continue;
+      if (!other.can_forward(port)) continue;
+      if (forbidden_pass(item, other)) other.passed_by.push_back(item.seq);
+    end
+  endfunction
+
+  // Match a delivered TLP to the oldest expectation that allows it
+  function qps_expect observe(int port, qps_tlp tlp);
+    last_delivery = qps_report::cycle;
+    foreach (pending[i]) begin
+      qps_expect item = pending[i];
+      if (item.met) continue;
+      foreach (item.alts[a]) begin
+        qps_outcome alt = item.alts[a];
+        if (!(alt.kind inside {OUT_FORWARD, OUT_ANSWER}) || alt.port != port) continue;
+        if (!alt.accepts(tlp)) continue;
+        item.met = 1'b1;
+        item.met_alt = a;
+        item.met_cycle = qps_report::cycle;
+        matched_count++;
+        qps_report::pass();
+        qps_report::debug($sformatf("port %0d delivered %s", port, tlp.sprint()));
+        if (alt.kind == OUT_FORWARD) record_ordering(item, port);
+        if (item.passed_by.size() > 0)
+          qps_report::error($sformatf(
+                            "port %0d: %s left after later TLP #%0d of its path, which may not pass it",
+                            port,
+                            tlp.sprint(),
+                            item.passed_by[0]
+                            ));
+        pending.delete(i);
+        done.push_back(item);
+        model.met(item, a);
+        return item;
+      end
+    end
+    report_unexpected(port, tlp);
+    return null;
+  endfunction
+
+  function void report_unexpected(int port, qps_tlp tlp);
+    string text = $sformatf("port %0d: unexpected TLP %s", port, tlp.sprint());
+    bit similar = 1'b0;
+
+    // Show near misses with the same requester, tag and type
+    foreach (pending[i])
+    foreach (pending[i].alts[a]) begin
+      qps_outcome alt = pending[i].alts[a];
+      if (alt.tlp == null || !(alt.kind inside {OUT_FORWARD, OUT_ANSWER})) continue;
+      if (alt.tlp.requester_id == tlp.requester_id && alt.tlp.tag == tlp.tag &&
+          alt.tlp.ftype == tlp.ftype) begin
+        text = {
+          text,
+          $sformatf(
+              "\n    similar #%0d (port %0d): %s\n      %s\n      for %s",
+              pending[i].seq,
+              alt.port,
+              alt.tlp.sprint(),
+              alt.differences(
+                  tlp
+              ),
+              pending[i].ingress == null ? "a TLP of the switch" : pending[i].ingress.sprint()
+          )
+        };
+        similar = 1'b1;
+      end
+    end
+    if (!similar)
+      foreach (done[i])
+      foreach (done[i].alts[a])
+      if (done[i].alts[a].port == port && done[i].alts[a].kind inside {OUT_FORWARD, OUT_ANSWER} &&
+          done[i].alts[a].accepts(
+              tlp
+          )) begin
+        qps_report::error($sformatf("port %0d: duplicate TLP %s", port, tlp.sprint()));
+        return;
+      end
+    qps_report::error(text);
+  endfunction
+
+  // A reset discards everything the switch held; rst_n also clears the records
+  function void discard_all(bit clear_records);
+    foreach (pending[i]) pending[i].resolved = 1'b1;
+    pending.delete();
+    if (clear_records) records.delete();
+  endfunction
+
+  // Expectations that only a delivery can still meet
+  function int outstanding();
+    int count = 0;
+    foreach (pending[i]) if (!pending[i].can_vanish()) count++;
+    return count;
+  endfunction
+
+  // Settle what was not delivered, counting drop records
+  function void resolve();
+    foreach (pending[i]) begin
+      qps_expect item = pending[i];
+      bit settled = 1'b0;
+      foreach (item.alts[a]) begin
+        if (settled) break;
+        if (item.alts[a].kind == OUT_DROP) begin
+          settled = 1'b1;
+          item.met_alt = a;
+        end else if (item.alts[a].kind == OUT_NONE) begin
+          settled = 1'b1;
+          item.met_alt = a;
+        end
+      end
+      if (settled) begin
+        item.resolved = 1'b1;
+        qps_report::pass();
+        model.met(item, item.met_alt);
+      end else begin
+        qps_report::error($sformatf("never delivered: %s", item.sprint()));
+      end
+      done.push_back(item);
+    end
+    pending.delete();
+  endfunction
+
+  function void add_record(int port, int reason);
+    if (!records.exists(port) || !records[port].exists(reason)) records[port][reason] = 0;
+    records[port][reason]++;
+  endfunction
+
+  function int record_count(int port, int reason);
+    if (!records.exists(port) || !records[port].exists(reason)) return 0;
+    return records[port][reason];
+  endfunction
+endclass

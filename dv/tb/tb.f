@@ -1,0 +1,4 @@
++incdir+dv/tb
+dv/tb/qps_tb_if.sv
+dv/tb/qps_tb_pkg.sv
+dv/tb/qps_tb_top.sv
