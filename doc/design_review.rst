@@ -23,114 +23,114 @@ fixes.
      - A local configuration write, or a write answered with UR, had its payload stored in lines that no reader freed. A reader that ended a TLP nullified at its tail left its unread lines behind and returned credits for a TLP that was never counted.
      - serious
      - Only TLPs that an egress forwards get lines. Each reader releases a TLP with the number of lines it freed, and the ingress frees the rest. Credits are returned only for counted TLPs.
-     - not yet covered
+     - Top-level test ``line_accounting``, ingress unit testbench
    * - DR-2
      - Type 1 configuration requests to a downstream port's secondary bus were converted for every device number, so enumeration found 32 copies of each drive.
      - serious
      - Convert only device 0, or any device when ARI Forwarding Enable is set, and answer the others with UR.
-     - not yet covered
+     - Top-level test ``scan_devices``, cocotb enumeration test
    * - DR-3
      - A completion the switch builds with inline data (a configuration read) had a payload but no line and never became ready. Where a header-only TLP keeps its digest was not defined.
      - minor
      - Readiness follows the TLP's line count. A header-only TLP keeps its digest in the entry's inline dword.
-     - not yet covered
+     - Top-level tests ``digest_header_only`` and ``config_read_data``
    * - DR-4
      - On the x4-to-x8 path the first beat is due about 23 cycles after the header, so stages after the enqueue have about 9 cycles of slack, not 16.
      - minor
      - Latency is budgeted per path, and the stages after the enqueue are capped at 9 cycles.
-     - not yet covered
+     - Top-level test ``latency``
    * - DR-5
      - A broadcast toward a port whose link was down was logged, and an ordinary suspend filled the header log.
      - minor
      - A broadcast skips closed ports without a record and counts as forwarded once it has been sent on every port it was queued at.
-     - not yet covered
+     - Top-level test ``broadcast_slot_empty``
    * - DR-6
      - A closing egress lost the TLPs it had picked but not delivered. Their reads got no completion, and the leaked non-posted credits stopped reads to every drive.
      - serious
      - On closing, the egress takes back every picked and undelivered TLP, including the one in progress, restores its credits and answers each request once. A TLP is delivered only if link_up is high at its eop handshake.
-     - not yet covered
+     - Egress unit testbench (close, unwind and drain). The top-level link-down test is not written yet.
    * - DR-7
      - A reader that abandoned a TLP before its tail left the ingress unable to tell which lines were freed, and a closed egress logged a TLP that later proved malformed or nullified.
      - serious
      - Readers free lines in order and release with their count. The ingress disposes of the TLP at its tail and writes the one record. A nullified TLP gets none, and the malformed reason wins over PORT_CLOSED.
-     - not yet covered
+     - Ingress unit testbench (abandon before the tail, PORT_CLOSED at a good tail). The top-level test is not written yet.
    * - DR-8
      - An ingress took back a token in the cycle an egress picked it, so the entry was reused while the egress still read it.
      - serious
      - Take-back is a request that the order queue grants only if the token has not been picked. The ingress frees nothing before the grant.
-     - not yet covered
+     - Order-queue unit testbench (take-back against pick in the same cycle), Murphi model ``qps_live``
    * - DR-9
      - After containment, credits of the new link restarted while TLPs of the old link still held entries and lines, so the new partner could overrun the header store.
      - serious
      - A port reopens only when it holds nothing of its last link. link_disable or a low fc_valid holds the link down until then, and credits restart afterwards.
-     - not yet covered
+     - Murphi model ``qps_path`` (close and reopen), containment unit testbench. The top-level test is not written yet.
    * - DR-10
      - rst_n under traffic left the links up with stale credit counters, so ports hung or overran credits afterwards.
      - serious
      - fc_valid is low during and after reset until the switch is ready, so every DLL takes its link down and reruns FC initialization. A hot reset does the same.
-     - not yet covered
+     - Top-level test ``reset_mid_traffic`` (rst_n). The upstream link-down case is not written yet.
    * - DR-11
      - Secondary Bus Reset or Link Disable was taken for a surprise link-down and latched containment.
      - minor
      - A link-down is a surprise only when every link control has stayed deasserted since the link came up.
-     - not yet covered
+     - Containment unit testbench. The top-level test is not written yet.
    * - DR-12
      - A drive trained at a low rate was forwarded cut-through into the x8 upstream port and held it idle for most of each TLP.
      - minor
      - A TLP from a slower source starts only when its remaining beats can arrive in time, judged from the negotiated speed times width.
-     - not yet covered
+     - Top-level test ``slow_drive``
    * - DR-13
      - The scheduler loop of credit compare, arbitration and credit update needed about 2.9 ns against a 1.74 ns period.
      - serious
      - Eligibility is registered. A class granted in one cycle is eligible in the next only if its credits covered two maximum TLPs.
-     - not yet covered
+     - Top-level test ``back_to_back``. ``make synth`` timing is reported in the README.
    * - DR-14
      - Nullified TLPs started by egresses stalled on transmit ready held entries and lines beyond the credits, so later TLPs within credits were lost.
      - serious
      - An egress that finds its TLP bad ends it with a data-less nullified beat and releases it at once. Each ingress keeps 9 lines outside the reservations, and entries in use never exceed credits in use plus two.
-     - not yet covered
+     - Top-level test ``nullify_cut_through`` covers nullify during cut-through. The stalled-egress case is not written yet.
    * - DR-15
      - Choosing a write bank, its lowest free line and the macro address in one cycle needed about 1.85 to 2.3 ns.
      - serious
      - Writes are decided a cycle ahead from registered state, reads are requested a cycle early, and each bank registers its two lowest free lines.
-     - not yet covered
+     - Buffer unit testbench. ``make synth`` timing is reported in the README.
    * - DR-16
      - With free lines left in only one or two banks, a writer limited to its own banks built a backlog larger than its skid buffer and lost lines.
      - serious
      - Banks are chosen by demand over all banks, and a bank reserve of 129 lines keeps at least three banks with a free line. The skid bound is stated and asserted.
-     - not yet covered
+     - Buffer unit testbench (free lines concentrated in three and five banks, every writer active)
    * - DR-17
      - The minimum x4 completion credits covered only about 250 ns of credit round trip.
      - minor
      - The credit round trip of the DLL models (200 cycles) is specified, and the defaults must meet the throughput figure with it.
-     - not yet covered
+     - Top-level test ``throughput`` (DLL models with a 200-cycle credit round trip)
    * - DR-18
      - The accelerator build's fixed bank slots could not give each x8 writer six banks.
      - minor
      - Superseded by the demand-driven bank choice of DR-16.
-     - not yet covered
+     - None beyond DR-16
    * - SR-1
      - A drive keeps its link up but stops returning credits. TLPs toward it wait forever, and the upstream entries they hold are never freed.
      - serious
      - An egress stall timer (QPS_STALL_TIMEOUT, default 65,536 cycles) is a fifth containment trigger, and the drain frees the entries.
-     - not yet covered
+     - Top-level test ``stall_trigger``
    * - SR-2
      - A drive is pulled in the middle of a TLP and its DLL sends no further beat, so the open TLP holds its entry and lines and stalls every egress forwarding it.
      - serious
      - The RX gap limit of 64 cycles ends the TLP as TRUNCATED. Egresses forwarding it nullify it, and on a downstream port it is a malformed-TLP trigger.
-     - not yet covered
+     - Top-level test ``truncated_tlp``
    * - SR-3
      - One requester that accepts no completions fills the generator with answers, and answers to every other requester stop.
      - serious
      - Each requester port owns one completion entry per non-posted header credit. An answered request keeps its credit until its completion has left or been dropped.
-     - not yet covered
+     - Top-level test ``no_completion_requester``
    * - SR-4
      - An Assert_INTx queued before a link-down reaches the head of the upstream path afterwards and sets a wire that nothing will clear.
      - serious
      - From a link-down or containment until the port reopens, its wires are held clear and its queued INTx messages are consumed without a record.
-     - not yet covered
+     - Not built yet. INTx messages are not yet taken from the upstream posted path, so the rule is in the specification and the case in the test plan.
    * - SR-5
      - An idle upstream writer takes the shared pool, and four drives with 128 completion data credits each cannot reach 48 bytes per cycle upstream.
      - serious
      - Every x4 downstream port guarantees 256 completion data credits (80 lines). The storage pool shrinks to 86 lines.
-     - not yet covered
+     - Top-level test ``throughput_pool_drained``

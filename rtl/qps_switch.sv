@@ -183,7 +183,7 @@ module qps_switch
   assign intx_wire = '0;
   assign intx_assert = 1'b0;
 
-  // Map the upstream port to index 0
+  // Map the upstream port to index 0; every output is low while rst_n is asserted
   assign rx_valid[0] = up_rx_valid;
   assign rx_sop[0] = up_rx_sop;
   assign rx_eop[0] = up_rx_eop;
@@ -191,17 +191,17 @@ module qps_switch
   assign rx_data[0] = up_rx_data;
   assign rx_dwords[0] = up_rx_dwords;
   assign tx_ready[0] = up_tx_ready;
-  assign up_tx_valid = tx_valid[0];
-  assign up_tx_sop = tx_sop[0];
-  assign up_tx_eop = tx_eop[0];
-  assign up_tx_nullify = tx_nullify[0];
-  assign up_tx_data = tx_data[0];
-  assign up_tx_dwords = tx_dwords[0];
+  assign up_tx_valid = rst_n_core ? tx_valid[0] : '0;
+  assign up_tx_sop = rst_n_core ? tx_sop[0] : '0;
+  assign up_tx_eop = rst_n_core ? tx_eop[0] : '0;
+  assign up_tx_nullify = rst_n_core ? tx_nullify[0] : '0;
+  assign up_tx_data = rst_n_core ? tx_data[0] : '0;
+  assign up_tx_dwords = rst_n_core ? tx_dwords[0] : '0;
   assign link_up[0] = up_link_up;
   assign link_speed[0] = up_link_speed;
   assign link_width[0] = up_link_width;
-  assign up_fc_valid = fc_valid[0];
-  assign up_fc_adv = fc_adv[0];
+  assign up_fc_valid = rst_n_core ? fc_valid[0] : '0;
+  assign up_fc_adv = rst_n_core ? fc_adv[0] : '0;
   assign fc_limit[0] = up_fc_limit;
   assign fc_inf[0] = up_fc_inf;
   assign fc_limit_valid[0] = up_fc_limit_valid;
@@ -215,22 +215,22 @@ module qps_switch
     assign rx_data[k+1] = 512'(dn_rx_data[k]);
     assign rx_dwords[k+1] = dn_rx_dwords[k];
     assign tx_ready[k+1] = dn_tx_ready[k];
-    assign dn_tx_valid[k] = tx_valid[k+1];
-    assign dn_tx_sop[k] = tx_sop[k+1];
-    assign dn_tx_eop[k] = tx_eop[k+1];
-    assign dn_tx_nullify[k] = tx_nullify[k+1];
-    assign dn_tx_data[k] = tx_data[k+1][DW-1:0];
-    assign dn_tx_dwords[k] = tx_dwords[k+1];
+    assign dn_tx_valid[k] = rst_n_core ? tx_valid[k+1] : '0;
+    assign dn_tx_sop[k] = rst_n_core ? tx_sop[k+1] : '0;
+    assign dn_tx_eop[k] = rst_n_core ? tx_eop[k+1] : '0;
+    assign dn_tx_nullify[k] = rst_n_core ? tx_nullify[k+1] : '0;
+    assign dn_tx_data[k] = rst_n_core ? tx_data[k+1][DW-1:0] : '0;
+    assign dn_tx_dwords[k] = rst_n_core ? tx_dwords[k+1] : '0;
     assign link_up[k+1] = dn_link_up[k];
     assign link_speed[k+1] = dn_link_speed[k];
     assign link_width[k+1] = dn_link_width[k];
-    assign dn_fc_valid[k] = fc_valid[k+1];
-    assign dn_fc_adv[k] = fc_adv[k+1];
+    assign dn_fc_valid[k] = rst_n_core ? fc_valid[k+1] : '0;
+    assign dn_fc_adv[k] = rst_n_core ? fc_adv[k+1] : '0;
     assign fc_limit[k+1] = dn_fc_limit[k];
     assign fc_inf[k+1] = dn_fc_inf[k];
     assign fc_limit_valid[k+1] = dn_fc_limit_valid[k];
-    assign dn_link_disable[k] = link_disable[k+1];
-    assign dn_hot_reset[k] = hot_reset[k+1];
+    assign dn_link_disable[k] = rst_n_core ? link_disable[k+1] : '0;
+    assign dn_hot_reset[k] = rst_n_core ? hot_reset[k+1] : '0;
   end
 
   // Steer header reads and releases from each reader to each store
