@@ -355,10 +355,16 @@ module qps_egress_fetch
   logic [     CTX_W-1:0] build_ctx;
   logic                  build_exists;
   logic                  build_advance;
-  logic                  build_release;
   logic                  deliver;
   logic                  deliver_miss;
   logic                  release_busy;
+  logic [ CTX_DEPTH-1:0] bad_ready;
+  logic                  bad_release;
+  logic [     CTX_W-1:0] bad_ctx;
+  logic                  build_bad;
+  logic                  nullify_owed;
+  logic                  nullify_due;
+  logic                  nullify_load;
 
   assign build_ctx = slot(build_ptr);
   assign build_exists = build_ptr != alloc_ptr;
@@ -367,6 +373,23 @@ module qps_egress_fetch
   assign deliver = accept && accept_eop && !accept_nullify && link_up && !ctx[accept_ctx].lost;
   assign deliver_miss = accept && !accept_nullify && !link_up;
   assign release_busy = deliver;
+
+  // Release a bad context at once, oldest first, without waiting for the transmit register.
+  // An ungranted line read still names the entry, so that context waits for its grant.
+  always_comb begin
+    for (int i = 0; i < CTX_DEPTH; i++)
+    bad_ready[i] = ctx_valid[i] && !ctx[i].done && ctx[i].hdr_valid && ctx[i].tail_seen
+        && bad_state(ctx[i].state) && !(lreq_valid && lreq_ctx == CTX_W'(i));
+    bad_ctx = slot(head_ptr);
+    for (int k = CTX_DEPTH - 1; k >= 0; k--) begin
+      if (bad_ready[slot(head_ptr)+CTX_W'(k)]) bad_ctx = slot(head_ptr) + CTX_W'(k);
+    end
+    bad_release = open && !release_busy && |bad_ready;
+    build_bad = bad_release && build_exists && bad_ctx == build_ctx;
+  end
+
+  // A released TLP whose sop went out still owes its nullified eop beat
+  assign nullify_due = nullify_owed || (build_bad && build_started);
 
   always_comb begin
     // Each stage reads only some fields of its context
@@ -404,36 +427,27 @@ module qps_egress_fetch
     beat_line = lb_head.data;
     build_pop = 1'b0;
     build_advance = 1'b0;
-    build_release = 1'b0;
+    nullify_load = 1'b0;
 
-    if (open && build_exists && bc.hdr_valid && !bc.done) begin
-      if (bad) begin
-        // End a started TLP with a nullified beat and give the entry back at once
-        // An ungranted line read still names the entry, so wait for its grant
-        if ((!build_started || beat_ready) && !release_busy
-            && !(lreq_valid && lreq_ctx == build_ctx)) begin
-          beat_load = build_started;
-          beat_sop = 1'b0;
-          beat_eop = 1'b1;
-          beat_nullify = 1'b1;
-          beat_line_done = 1'b0;
-          beat_dwords = QPS_DWORDS_W'(BEAT_DWORDS);
-          build_advance = 1'b1;
-          build_release = 1'b1;
-        end
-      end else if (line_ok && tail_ok && beat_ready) begin
+    // Skip a context released ahead of the build stage
+    if (open && build_exists && bc.hdr_valid && (bc.done || build_bad)) build_advance = 1'b1;
+
+    if (nullify_due || (closing && build_started)) begin
+      // Close the framing of a released or unwound TLP before the next one starts
+      if (beat_ready) begin
         beat_load = 1'b1;
-        build_pop = beat_line_done;
-        build_advance = last;
+        nullify_load = 1'b1;
+        beat_sop = 1'b0;
+        beat_eop = 1'b1;
+        beat_nullify = 1'b1;
+        beat_line_done = 1'b0;
+        beat_dwords = QPS_DWORDS_W'(BEAT_DWORDS);
       end
-    end else if (closing && build_started && beat_ready) begin
-      // Close the framing of the TLP in progress; the unwind gives it back
+    end else if (open && build_exists && bc.hdr_valid && !bc.done && !bad && line_ok && tail_ok
+                 && beat_ready) begin
       beat_load = 1'b1;
-      beat_sop = 1'b0;
-      beat_eop = 1'b1;
-      beat_nullify = 1'b1;
-      beat_line_done = 1'b0;
-      beat_dwords = QPS_DWORDS_W'(BEAT_DWORDS);
+      build_pop = beat_line_done;
+      build_advance = last;
     end
   end
 
@@ -441,12 +455,16 @@ module qps_egress_fetch
     if (!rst_n) begin
       beat_idx <= '0;
       build_started <= 1'b0;
-    end else if (build_advance || (closing && build_started && beat_load)) begin
-      beat_idx <= '0;
-      build_started <= 1'b0;
-    end else if (beat_load) begin
-      beat_idx <= beat_idx + 1'b1;
-      build_started <= 1'b1;
+      nullify_owed <= 1'b0;
+    end else begin
+      nullify_owed <= nullify_due && !nullify_load;
+      if (build_advance || nullify_load) begin
+        beat_idx <= '0;
+        build_started <= 1'b0;
+      end else if (beat_load) begin
+        beat_idx <= beat_idx + 1'b1;
+        build_started <= 1'b1;
+      end
     end
   end
 
@@ -462,7 +480,7 @@ module qps_egress_fetch
   assign head_ctx = slot(head_ptr);
   assign head_exists = head_ptr != alloc_ptr;
   assign gen_busy = gen_req.valid && !gen_req_ready;
-  assign tx_idle = !tx_busy && !build_started;
+  assign tx_idle = !tx_busy && !build_started && !nullify_owed;
 
   // Every request goes to the generator, which waits for its tail
   always_comb begin
@@ -495,12 +513,11 @@ module qps_egress_fetch
         release_out.store <= ctx[accept_ctx].src;
         release_out.entry <= ctx[accept_ctx].token.entry;
         release_out.freed <= ctx[accept_ctx].freed;
-      end else if (build_release) begin
+      end else if (bad_release) begin
         release_out.valid <= 1'b1;
-        release_out.store <= ctx[build_ctx].src;
-        release_out.entry <= ctx[build_ctx].token.entry;
-        release_out.freed <= ctx[build_ctx].freed
-            + QPS_LCOUNT_W'(free_now && lrsp_ctx == build_ctx);
+        release_out.store <= ctx[bad_ctx].src;
+        release_out.entry <= ctx[bad_ctx].token.entry;
+        release_out.freed <= ctx[bad_ctx].freed + QPS_LCOUNT_W'(free_now && lrsp_ctx == bad_ctx);
       end else if (unwind && !unwind_gen) begin
         release_out.valid <= 1'b1;
         release_out.store <= ctx[head_ctx].src;
@@ -510,10 +527,10 @@ module qps_egress_fetch
       end
 
       restore_valid <= 1'b0;
-      if (build_release && !ctx[build_ctx].drain) begin
+      if (bad_release && !ctx[bad_ctx].drain) begin
         restore_valid <= 1'b1;
-        restore_cls   <= ctx[build_ctx].cls;
-        restore_data  <= ctx[build_ctx].token.data_credits;
+        restore_cls   <= ctx[bad_ctx].cls;
+        restore_data  <= ctx[bad_ctx].token.data_credits;
       end else if (unwind && !ctx[head_ctx].drain) begin
         restore_valid <= 1'b1;
         restore_cls   <= ctx[head_ctx].cls;
@@ -595,7 +612,7 @@ module qps_egress_fetch
           end
           if (lb_pop && lb_head.ctx == CTX_W'(i)) ctx[i].consumed <= ctx[i].consumed + 1'b1;
 
-          if ((deliver && accept_ctx == CTX_W'(i)) || (build_release && build_ctx == CTX_W'(i))
+          if ((deliver && accept_ctx == CTX_W'(i)) || (bad_release && bad_ctx == CTX_W'(i))
               || (unwind && head_ctx == CTX_W'(i)))
             ctx[i].done <= 1'b1;
           if (deliver_miss && accept_ctx == CTX_W'(i)) ctx[i].lost <= 1'b1;
@@ -634,7 +651,7 @@ module qps_egress_fetch
     end
   end
 
-  assign idle = (head_ptr == alloc_ptr) && !tx_busy && !gen_req.valid;
+  assign idle = (head_ptr == alloc_ptr) && !tx_busy && !nullify_owed && !gen_req.valid;
 
 `ifndef SYNTHESIS
   logic [PTR_W-1:0] ring_count;
@@ -675,8 +692,18 @@ module qps_egress_fetch
       gen_req
   ))
   else $error("qps_egress_fetch: generator request changed while waiting");
-  assert property (@(posedge clk) disable iff (!rst_n) !(deliver && build_release))
+  assert property (@(posedge clk) disable iff (!rst_n) !(deliver && bad_release))
   else $error("qps_egress_fetch: two releases in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) nullify_owed |-> !build_started)
+  else $error("qps_egress_fetch: TLP started before the nullified eop owed ahead of it");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nullify_owed && beat_ready |-> beat_load && beat_nullify && beat_eop)
+  else $error("qps_egress_fetch: owed nullified eop not sent when ready");
+  for (genvar i = 0; i < CTX_DEPTH; i++) begin : g_bad_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        open && bad_ready[i] && !release_busy |-> bad_release)
+    else $error("qps_egress_fetch: bad context not released at once");
+  end
   assert property (@(posedge clk) disable iff (!rst_n) accept && accept_eop && !accept_nullify |-> !ctx[accept_ctx].done)
   else $error("qps_egress_fetch: eop of a context already ended");
   for (genvar i = 0; i < CTX_DEPTH; i++) begin : g_ctx_check

@@ -145,6 +145,7 @@ module qps_ingress
     logic [10:0] max_dw;
     logic [9:0] addr_dw;
     logic [3:0] last_be;
+    logic [3:0] first_be;
     logic bad;
     fmt = qps_hdr_fmt(hdr);
     tlp_type = qps_hdr_type(hdr);
@@ -157,7 +158,14 @@ module qps_ingress
     endcase
     addr_dw = qps_hdr_is_4dw(hdr) ? qps_hdr_dw(hdr, 3) [11:2] : qps_hdr_dw(hdr, 2) [11:2];
     last_be = qps_hdr_dw(hdr, 1) [7:4];
+    first_be = qps_hdr_dw(hdr, 1) [3:0];
     bad = !type_legal(fmt, tlp_type) || payload_dw > max_dw;
+
+    // Check byte enables of memory requests
+    if (tlp_type == 5'b00000 || tlp_type == 5'b00001) begin
+      if (span_dw == 11'd1 && last_be != '0) bad = 1'b1;
+      if (span_dw != 11'd1 && (first_be == '0 || last_be == '0)) bad = 1'b1;
+    end
     case (tlp_type)
       5'b00000, 5'b00001, 5'b01100, 5'b01101, 5'b01110: begin
         if ({1'b0, addr_dw} + span_dw > 11'd1024) bad = 1'b1;
@@ -170,9 +178,12 @@ module qps_ingress
       end
       5'b01100, 5'b01101: begin
         if (payload_dw != 11'd1 && payload_dw != 11'd2) bad = 1'b1;
+        if (payload_dw == 11'd2 && addr_dw[0]) bad = 1'b1;
       end
       5'b01110: begin
         if (payload_dw != 11'd2 && payload_dw != 11'd4 && payload_dw != 11'd8) bad = 1'b1;
+        if (payload_dw == 11'd4 && addr_dw[0]) bad = 1'b1;
+        if (payload_dw == 11'd8 && addr_dw[1:0] != '0) bad = 1'b1;
       end
       default: ;
     endcase

@@ -186,6 +186,7 @@ module qps_ingress_track
     gen_req.entry = entry[head];
     gen_req.status = abort[head] ? QPS_CPL_CA : QPS_CPL_UR;
     gen_req.passes_posted = write[head];
+    gen_req.bridge = bridge[head];
 
     cfg_req = '0;
     cfg_req.valid = fin_now && head_good && target[head] == QPS_TGT_CONFIG && !answer_ur[head];

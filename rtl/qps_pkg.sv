@@ -326,6 +326,7 @@ package qps_pkg;
     logic                   with_data;
     logic [31:0]            data;
     logic                   passes_posted;
+    logic [QPS_PORT_W-1:0]  bridge;
   } qps_gen_req_t;
 
   // Messages the switch originates

@@ -17,6 +17,11 @@ module qps_ram_1p #(
 `ifdef QPS_ASAP7_MACROS
   localparam bit UseMacro = (DEPTH == 64) && (WIDTH == 256);
 
+  // Stop on an array that the flow would refuse as flops
+  if (!UseMacro && (DEPTH * WIDTH > 4096)) begin : g_no_macro
+    $error("qps_ram_1p: no macro for %0d x %0d", DEPTH, WIDTH);
+  end
+
   if (UseMacro) begin : g_macro
     fakeram7_64x256 u_macro (
         .clk(clk),

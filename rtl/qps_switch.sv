@@ -174,8 +174,21 @@ module qps_switch
     assign status_event[p] = {4'b0000, system_error_sent[p], 1'b0, error_detected[p]};
   end
 
-  // Errors without a log record are not reported yet
-  assign error_set = '0;
+  // Requests answered by a routing rule set the error kind of the bridge that routed them
+  localparam int unsigned KindUnsupported = 2;
+  localparam int unsigned KindAccess = 4;
+
+  always_comb begin
+    error_set = '0;
+    for (int p = 0; p < NPORTS; p++) begin
+      if (ingress_gen[p].valid && 32'(ingress_gen[p].bridge) < NPORTS) begin
+        if (ingress_gen[p].status == QPS_CPL_UR)
+          error_set[ingress_gen[p].bridge][KindUnsupported] = 1'b1;
+        if (ingress_gen[p].status == QPS_CPL_CA)
+          error_set[ingress_gen[p].bridge][KindAccess] = 1'b1;
+      end
+    end
+  end
 
   // INTx messages consumed at the upstream egress are not wired yet
   assign intx_valid = 1'b0;

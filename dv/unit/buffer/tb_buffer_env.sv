@@ -371,6 +371,37 @@ module qps_tb_buffer_env
     drive_inputs();
   endtask
 
+  // Reset while every reader and pool client keeps asking
+  task automatic reset_with_requests(int cycles);
+    $display("[%s] cycle %0d: reset for %0d cycles with reads held", NAME, cycle, cycles);
+    rst_n <= 1'b0;
+    idle_inputs();
+    for (int p = 0; p < NPORTS; p++) begin
+      qps_line_ref_t req = '0;
+      qps_pool_req_t grow = '0;
+      req.valid = 1'b1;
+      req.line = (held_list.size() > 0) ? QPS_LINE_W'(held_list[$urandom_range(held_list.size()-1)])
+          : QPS_LINE_W'($urandom_range(QPS_LINES - 1));
+      line_rd_req[p] <= req;
+      grow.grow = 1'b1;
+      grow.cls = qps_class_e'($urandom_range(QPS_CLASSES - 1));
+      pool_req[p] <= grow;
+    end
+    clear_model();
+    repeat (cycles) begin
+      @(posedge clk);
+      cycle++;
+
+      // Nothing is accepted in reset
+      for (int p = 0; p < NPORTS; p++) begin
+        check(!line_rd_gnt[p], $sformatf("reader %0d granted in reset", p));
+        check(!pool_gnt[p], $sformatf("pool grant to port %0d in reset", p));
+      end
+    end
+    rst_n <= 1'b1;
+    drive_inputs();
+  endtask
+
   task automatic run_cycles(int cycles);
     repeat (cycles) begin
       @(posedge clk);
@@ -437,6 +468,15 @@ module qps_tb_buffer_env
     run_cycles($urandom_range(200, 50));
     pulse_reset($urandom_range(4, 1));
     run_cycles(2000);
+
+    $display("[%s] cycle %0d: reset with reads held, writes from the first cycle", NAME, cycle);
+    set_phase(60, 80, 30, 500);
+    run_cycles($urandom_range(300, 100));
+    set_phase(100, 80, 30, 500);
+    reset_with_requests($urandom_range(6, 2));
+    run_cycles(1);
+    set_phase(40, 50, 30, 500);
+    run_cycles(1000);
 
     $display("[%s] cycle %0d: every writer at full rate against the bank reserve", NAME, cycle);
     set_phase(100, 80, 30, 850);

@@ -52,6 +52,8 @@ module qps_tb_config_env
   qps_msg_req_t msg_req;
   logic msg_req_ready;
   logic [7:0] cfg_bus;
+  logic [QPS_LINE_W:0] buffer_allocated;
+  logic [NPORTS-1:0][4:0] report_enable;
   logic [NPORTS-1:0][7:0] bridge_bus;
   logic [NPORTS-1:0][9:0] status_event;
   logic intx_valid;
@@ -85,7 +87,9 @@ module qps_tb_config_env
       .intx_port(intx_port),
       .intx_wire(intx_wire),
       .intx_assert(intx_assert),
-      .contained(contained)
+      .contained(contained),
+      .report_enable(report_enable),
+      .buffer_allocated(buffer_allocated)
   );
 
   // Reference register model
@@ -248,8 +252,7 @@ module qps_tb_config_env
     end
 
     for (int dw = 0; dw < DWORDS; dw++) begin
-      remote[dw] = (dw >= 'h108 / 4 && dw <= 'h134 / 4) || dw == 'h154 / 4
-          || (dw >= 'h160 / 4 && dw <= 'h184 / 4);
+      remote[dw] = (dw >= 'h108 / 4 && dw <= 'h134 / 4) || (dw >= 'h160 / 4 && dw <= 'h184 / 4);
     end
   endfunction
 
@@ -336,6 +339,7 @@ module qps_tb_config_env
       data[29] = down && link_up[b];
     end
     if (dw == 'h58 / 4) data[22] = down && link_up[b];
+    if (dw == 'h154 / 4 && !down) data = {5'd0, buffer_allocated, 5'd0, 11'd1024 - buffer_allocated};
     return data;
   endfunction
 
@@ -481,6 +485,7 @@ module qps_tb_config_env
     rst_n = 1'b0;
     cfg_req = '0;
     cfg_bus = '0;
+    buffer_allocated = 11'($urandom_range(0, 1024));
     gen_req_ready = 1'b0;
     msg_req_ready = 1'b0;
     reg_rdata = '0;

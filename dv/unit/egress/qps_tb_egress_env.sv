@@ -23,6 +23,9 @@ module qps_tb_egress_env
   localparam int unsigned MAXT = 12000;
   localparam int unsigned MAX_BYTES = 16 + QPS_MAX_PAYLOAD_BYTES + 4;
   localparam int unsigned STALL_TIMEOUT = 300;
+  localparam int unsigned BAD_RELEASE_CYCLES = 40;
+  localparam real SHARE_TOLERANCE = 0.05;
+  localparam int unsigned SHARE_WINDOW = 600;
 
   // DUT
   logic                                 rst_n;
@@ -123,6 +126,8 @@ module qps_tb_egress_env
   bit                 t_taken        [       MAXT];
   bit                 t_released     [       MAXT];
   longint             t_release_cycle[       MAXT];
+  longint             t_hdr_cycle    [       MAXT];
+  bit                 t_stall_held   [       MAXT];
   bit                 t_rel_abandoned[       MAXT];
   bit                 t_logged       [       MAXT];
   bit                 t_gen          [       MAXT];
@@ -206,6 +211,15 @@ module qps_tb_egress_env
   int          n_closes;
   int          n_gaps;
   int          n_wraps;
+  int          n_stall_bad;
+
+  // Weighted share windows
+  bit          src_on         [NSRC];
+  int          fixed_payload;
+  bit          share_on;
+  int          share_count    [NSRC];
+  int          share_total;
+  int          share_starts_full;
 
   function automatic void check(bit condition, string text);
     if (condition) passed++;
@@ -291,7 +305,7 @@ module qps_tb_egress_env
     int entry;
 
     // Class with room in the FIFO
-    c = $urandom_range(QPS_CLASSES - 1);
+    c = (fixed_payload > 0) ? int'(QPS_CLS_P) : $urandom_range(QPS_CLASSES - 1);
     if (depth[s][c] == 0 || outstanding[s][c] >= depth[s][c]) return -1;
     do entry = $urandom_range(ENTRIES - 1); while (entry_tlp[s][entry] >= 0);
 
@@ -359,6 +373,15 @@ module qps_tb_egress_env
       endcase
     end
 
+    // Memory writes of one size in a share window
+    if (fixed_payload > 0) begin
+      fmt = 3'b010;
+      tlp_type = 5'b00000;
+      hdr4 = 1'b0;
+      td = 1'b0;
+      payload = fixed_payload;
+    end
+
     // Header dwords in specification order
     hdr = {$urandom, $urandom, $urandom, $urandom};
     dw0 = $urandom;
@@ -399,13 +422,14 @@ module qps_tb_egress_env
     t_token[id].relaxed = (c == QPS_CLS_CPL) && (s != GEN) && ($urandom_range(4) == 0);
     t_token[id].id_based = (s != GEN) && ($urandom_range(4) == 0);
     t_token[id].passes_posted = (s == GEN) && (c == QPS_CLS_CPL) && ($urandom_range(3) == 0);
-    t_token[id].shared = (s == 0) && (c == QPS_CLS_P) && ($urandom_range(15) == 0);
+    t_token[id].shared = (s == 0) && (c == QPS_CLS_P) && ($urandom_range(15) == 0)
+        && (fixed_payload == 0);
     t_token[id].id_hash = qps_id_hash(t_id[id]);
 
     // Tail plan
     t_plan[id] = QPS_TAIL_GOOD;
     t_bad_at[id] = t_nlines[id];
-    if (s != GEN && $urandom_range(11) == 0) begin
+    if (s != GEN && fixed_payload == 0 && $urandom_range(11) == 0) begin
       case ($urandom_range(
           2
       ))
@@ -421,6 +445,8 @@ module qps_tb_egress_env
     t_final[id]  = (s == GEN);
     if (s == GEN) t_state[id] = QPS_TAIL_GOOD;
     t_final_cycle[id] = cycle;
+    t_hdr_cycle[id] = -1;
+    t_stall_held[id] = 1'b0;
     t_in_dut[id] = 1'b1;
     t_taken[id] = 1'b0;
     t_released[id] = 1'b0;
@@ -562,6 +588,7 @@ module qps_tb_egress_env
           check(!t_final[id] || t_final_cycle[id] >= cycle - 3, $sformatf(
                 "TLP %0d released as abandoned after its tail", id));
         else check(t_final[id], $sformatf("TLP %0d released before its tail", id));
+        if (stall_episode && bad_state(t_state[id]) && t_hdr_cycle[id] >= 0) n_stall_bad++;
         t_released[id] = 1'b1;
         t_release_cycle[id] = cycle;
         t_rel_abandoned[id] = release_out.abandoned;
@@ -650,6 +677,7 @@ module qps_tb_egress_env
         check(id < t_count && t_in_dut[id] && !t_sop[id], $sformatf("sop of unknown TLP %0d", id));
         if (id < t_count && t_in_dut[id] && !t_sop[id]) begin
           check_order(id);
+          if (share_on) count_share(id);
           t_sop[id] = 1'b1;
           tx_tlp = id;
           tx_dw = 0;
@@ -746,6 +774,7 @@ module qps_tb_egress_env
         hdr_due[hdr_store][0] = 1'b1;
         hdr_due_tlp[hdr_store][0] = id;
         hdr_due_final[hdr_store][0] = t_final[id];
+        if (t_hdr_cycle[id] < 0) t_hdr_cycle[id] = cycle;
       end
     end
 
@@ -819,7 +848,7 @@ module qps_tb_egress_env
         end
       end
 
-      if (generate_on && !(s < NPORTS && (cur[s] >= 0 || tb_wait[s] || takeback_req[s].valid))
+      if (generate_on && src_on[s] && !(s < NPORTS && (cur[s] >= 0 || tb_wait[s] || takeback_req[s].valid))
           && cycle >= next_start[s] && t_count < MAXT - 1) begin
         int id = new_tlp(s);
         if (id >= 0) begin
@@ -887,6 +916,112 @@ module qps_tb_egress_env
     check(unresolved == 0, "unresolved TLPs");
   endfunction
 
+  // Count a start, and whether every other source had a TLP waiting
+  function automatic void count_share(int id);
+    bit full = 1'b1;
+    for (int s = 0; s < NSRC; s++) begin
+      bit waiting = 1'b0;
+      if (!src_on[s]) continue;
+      foreach (pending[s][i]) begin
+        int u = pending[s][i];
+        if (u != id && t_in_dut[u] && !t_sop[u]) waiting = 1'b1;
+      end
+      if (s != t_src[id] && !waiting) full = 1'b0;
+    end
+    share_count[t_src[id]]++;
+    share_total++;
+    if (full) share_starts_full++;
+  endfunction
+
+  task automatic tick();
+    @(negedge clk);
+    cycle++;
+    step();
+  endtask
+
+  // Keep the given sources full and compare their shares with the weights
+  task automatic share_window(int sources[$], int weights[$], int payload_dw, int window);
+    int weight_sum;
+    int guard;
+    bit settled;
+    $display("egress %s port %0d: share window, sources %p, weights %p, %0d-dword payloads", NAME,
+             PORT, sources, weights, payload_dw);
+
+    // Set weights and keep only the listed sources busy
+    for (int s = 0; s < NSRC; s++) begin
+      src_on[s] = 1'b0;
+      share_count[s] = 0;
+      src_gap[s] = 0;
+    end
+    weight_sum = 0;
+    foreach (sources[i]) begin
+      src_on[sources[i]] = 1'b1;
+      snap[PORT].arb_weight[sources[i]] = 8'(weights[i]);
+      weight_sum += (weights[i] == 0) ? 1 : weights[i];
+    end
+    for (int s = 0; s < NPORTS; s++) begin
+      src_speed[s]  = 5;
+      link_speed[s] = 4'd5;
+    end
+    for (int c = 0; c < QPS_CLASSES; c++) begin
+      hdr_infinite[c]  = 1'b1;
+      data_infinite[c] = 1'b1;
+    end
+    fixed_payload = payload_dw;
+    ready_percent = 20;
+    grant_percent = 100;
+    line_grant_percent = 100;
+    generate_on = 1'b1;
+
+    // Fill the FIFOs, then count starts
+    repeat (400) tick();
+    share_total = 0;
+    share_starts_full = 0;
+    share_on = 1'b1;
+    guard = 0;
+    while (share_total < window && guard < 200 * window) begin
+      tick();
+      guard++;
+    end
+    share_on = 1'b0;
+
+    // Drain
+    generate_on = 1'b0;
+    ready_percent = 100;
+    guard = 0;
+    do begin
+      tick();
+      guard++;
+      settled = 1'b1;
+      for (int id = 0; id < t_count; id++) if (!t_src_done[id]) settled = 1'b0;
+    end while (!(settled && !tx_valid) && guard < 20000);
+    check(settled, "share window did not drain");
+
+    $display("egress %s port %0d: %0d starts, %0d with every other source waiting", NAME, PORT,
+             share_total, share_starts_full);
+
+    // Deficit-weighted round robin over equal TLPs gives each source its weight share
+    check(share_total >= window, $sformatf("share window saw %0d of %0d starts", share_total, window));
+    check(share_starts_full * 100 >= share_total * 95, $sformatf(
+          "sources kept a TLP waiting at only %0d of %0d starts", share_starts_full, share_total));
+    foreach (sources[i]) begin
+      real expected;
+      real seen;
+      expected = real'((weights[i] == 0) ? 1 : weights[i]) * real'(payload_dw)
+          / (real'(weight_sum) * real'(payload_dw));
+      seen = real'(share_count[sources[i]]) / real'((share_total == 0) ? 1 : share_total);
+      $display("egress %s port %0d: source %0d weight %0d share %0.3f, expected %0.3f", NAME, PORT,
+               sources[i], weights[i], seen, expected);
+      check(seen >= expected - SHARE_TOLERANCE && seen <= expected + SHARE_TOLERANCE, $sformatf(
+            "source %0d with weight %0d took %0.3f of the starts, expected %0.3f", sources[i],
+            weights[i], seen, expected));
+    end
+    for (int s = 0; s < NSRC; s++) if (!src_on[s]) check(share_count[s] == 0, "start from an idle source");
+
+    fixed_payload = 0;
+    for (int s = 0; s < NSRC; s++) src_on[s] = 1'b1;
+  endtask
+
   task automatic close_port(bit contained, bit link_down);
     n_closes++;
     port_state = PORT_CLOSED_STATE;
@@ -919,7 +1054,16 @@ module qps_tb_egress_env
     n_closes = 0;
     n_gaps = 0;
     n_wraps = 0;
+    n_stall_bad = 0;
     lines_free = QPS_LINES;
+    fixed_payload = 0;
+    share_on = 1'b0;
+    share_total = 0;
+    share_starts_full = 0;
+    for (int s = 0; s < NSRC; s++) begin
+      src_on[s] = 1'b1;
+      share_count[s] = 0;
+    end
     for (int l = 0; l < QPS_LINES; l++) line_owner[l] = -1;
     for (int s = 0; s < NSRC; s++) begin
       for (int e = 0; e < ENTRIES; e++) entry_tlp[s][e] = -1;
@@ -1050,6 +1194,21 @@ module qps_tb_egress_env
       end
       if (stall_episode) begin
         if (stalled) stall_seen = 1'b1;
+
+        // Check that a picked TLP with a bad tail is released without waiting for transmit ready
+        if (port_state == PORT_OPEN && port_open) begin
+          for (int id = 0; id < t_count; id++) begin
+            if (!t_in_dut[id] || t_discarded[id] || !t_final[id] || !bad_state(t_state[id]))
+              continue;
+            if (t_hdr_cycle[id] < 0 || cycle - t_hdr_cycle[id] < BAD_RELEASE_CYCLES
+                || cycle - t_final_cycle[id] < BAD_RELEASE_CYCLES)
+              continue;
+            if (!t_stall_held[id])
+              check(1'b0, $sformatf("bad TLP %0d still held %0d cycles into a transmit stall", id,
+                                    BAD_RELEASE_CYCLES));
+            t_stall_held[id] = 1'b1;
+          end
+        end
         if (cycle - last_accept > STALL_TIMEOUT + 40 || port_state != PORT_OPEN)
           stall_episode = 1'b0;
       end
@@ -1104,6 +1263,21 @@ module qps_tb_egress_env
       step();
     end
 
+    // Weighted shares of two or more full sources
+    begin
+      int sources[$];
+      for (int s = 0; s < NPORTS; s++) if (depth[s][QPS_CLS_P] > 0) sources.push_back(s);
+      if (sources.size() >= 2) begin
+        share_window('{sources[0], sources[1]}, '{1, 4}, 64, SHARE_WINDOW);
+        share_window('{sources[0], sources[1]}, '{4, 0}, 32, SHARE_WINDOW);
+        if (sources.size() >= 4)
+          share_window('{sources[0], sources[1], sources[2], sources[3]}, '{0, 3, 1, 4}, 64,
+                       SHARE_WINDOW);
+      end else begin
+        $display("egress %s port %0d: one port source, no share window", NAME, PORT);
+      end
+    end
+
     final_checks();
     check(stall_seen, "stall timer never fired");
     check(n_delivered > 100 && n_closes > 0 && n_taken > 0 && n_nullified > 0,
@@ -1112,6 +1286,8 @@ module qps_tb_egress_env
         "egress %s port %0d: %0d TLPs, %0d delivered, %0d nullified, %0d taken back, %0d logged, %0d answered, %0d closes, %0d header wraps, %0d gaps",
         NAME, PORT, t_count, n_delivered, n_nullified, n_taken, n_logged, n_gen, n_closes, n_wraps,
         n_gaps);
+    $display("egress %s port %0d: %0d bad TLPs released during transmit stalls", NAME, PORT,
+             n_stall_bad);
     finished = 1'b1;
   end
 

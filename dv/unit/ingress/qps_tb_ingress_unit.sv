@@ -23,6 +23,8 @@ module qps_tb_ingress_unit
   localparam int unsigned GEN = NPORTS;
   localparam qps_fc_t CREDITS = qps_port_credits(CFG, PORT);
   localparam int unsigned GAP_LIMIT = CFG.rx_gap_limit;
+  localparam int unsigned FC_RESET_LIMIT = 128;
+  localparam int unsigned FC_RESTART_LIMIT = 1000;
 
   // Ports of the unit
   logic rst_n;
@@ -266,6 +268,9 @@ module qps_tb_ingress_unit
 
     // Keep memory requests within a 4 KB page
     if (tlp_type == 0 || tlp_type == 5'b01100) addr_dw = int'(urange(0, 1024 - length));
+
+    // Align an 8-byte AtomicOp operand
+    if (tlp_type == 5'b01100 && length == 2) addr_dw = addr_dw & ~1;
 
     bad_kind = 0;
     if (errors && chance(5)) begin
@@ -1147,8 +1152,10 @@ module qps_tb_ingress_unit
     in_reset = 1'b1;
     rst_n <= 1'b0;
     rx_valid <= 1'b0;
-    repeat (length) @(posedge clk);
-    check(!fc_valid, "fc_valid low in reset");
+    repeat (length) begin
+      @(posedge clk);
+      check(!fc_valid, "fc_valid low in reset");
+    end
     reset_models();
     foreach (hdr_rd_req[r]) hdr_rd_req[r] <= '0;
     foreach (release_in[r]) release_in[r] <= '0;
@@ -1159,17 +1166,17 @@ module qps_tb_ingress_unit
     pool_lines = 0;
     rst_n <= 1'b1;
     in_reset = 1'b0;
-    wait_fc("reset");
+    wait_fc("reset", FC_RESET_LIMIT);
   endtask
 
-  task automatic wait_fc(string what);
+  task automatic wait_fc(string what, int limit);
     int waited;
     waited = 0;
-    while (!fc_valid && waited < 1000) begin
+    while (!fc_valid && waited < limit) begin
       @(posedge clk);
       waited++;
     end
-    check(fc_valid, $sformatf("%s: fc_valid rises", what));
+    check(fc_valid, $sformatf("%s: fc_valid rises within %0d cycles", what, limit));
     for (int c = 0; c < 3; c++) begin
       check(adv_hdr(c) == hdr_credit(c) && adv_data(c) == min_data_credit(c), $sformatf(
             "%s: class %0d credits at FC initialization", what, c));
@@ -1302,7 +1309,7 @@ module qps_tb_ingress_unit
     check(!fc_valid, "fc_valid falls with fc_enable");
     repeat (int'(urange(5, 40))) @(posedge clk);
     fc_enable = 1'b1;
-    wait_fc("restart");
+    wait_fc("restart", FC_RESTART_LIMIT);
     traffic(100, 1'b1);
     drain("after restart");
 
