@@ -170,8 +170,36 @@ module qps_switch
   );
 
   // Status bits of each bridge set by containment
-  for (genvar p = 0; p < NPORTS; p++) begin : g_status
-    assign status_event[p] = {4'b0000, system_error_sent[p], 1'b0, error_detected[p]};
+  localparam int unsigned EvTargetAbort = 4;
+  localparam int unsigned EvSystemError = 5;
+  localparam int unsigned EvParity = 6;
+  localparam int unsigned EvSecTargetAbort = 7;
+  localparam int unsigned EvSecParity = 9;
+
+  always_comb begin
+    status_event = '0;
+    for (int b = 0; b < NPORTS; b++) begin
+      status_event[b][3:0] = error_detected[b];
+      status_event[b][EvSystemError] = system_error_sent[b];
+    end
+
+    // Set Signaled Target Abort on the side of the routing bridge where the requester is
+    for (int p = 0; p < NPORTS; p++) begin
+      if (ingress_gen[p].valid && ingress_gen[p].status == QPS_CPL_CA
+          && 32'(ingress_gen[p].bridge) < NPORTS) begin
+        if ((ingress_gen[p].bridge == '0) ? (p == 0) : (32'(ingress_gen[p].bridge) != p))
+          status_event[ingress_gen[p].bridge][EvTargetAbort] = 1'b1;
+        else status_event[ingress_gen[p].bridge][EvSecTargetAbort] = 1'b1;
+      end
+    end
+
+    // Set Detected Parity Error for a poisoned TLP in the bridge of its port
+    for (int p = 0; p < NPORTS; p++) begin
+      if (ingress_log[p].valid && ingress_log[p].reason == QPS_RSN_POISONED) begin
+        if (p == 0) status_event[p][EvParity] = 1'b1;
+        else status_event[p][EvSecParity] = 1'b1;
+      end
+    end
   end
 
   // Requests answered by a routing rule set the error kind of the bridge that routed them
