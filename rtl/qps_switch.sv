@@ -174,7 +174,10 @@ module qps_switch
   localparam int unsigned EvSystemError = 5;
   localparam int unsigned EvParity = 6;
   localparam int unsigned EvSecTargetAbort = 7;
+  localparam int unsigned EvSecSystemError = 8;
   localparam int unsigned EvSecParity = 9;
+  localparam logic [7:0] MsgErrNonfatal = 8'h31;
+  localparam logic [7:0] MsgErrFatal = 8'h33;
 
   always_comb begin
     status_event = '0;
@@ -190,6 +193,21 @@ module qps_switch
         if ((ingress_gen[p].bridge == '0) ? (p == 0) : (32'(ingress_gen[p].bridge) != p))
           status_event[ingress_gen[p].bridge][EvTargetAbort] = 1'b1;
         else status_event[ingress_gen[p].bridge][EvSecTargetAbort] = 1'b1;
+      end
+    end
+
+    // Set Received System Error for ERR_NONFATAL or ERR_FATAL from a downstream device
+    for (int p = 1; p < NPORTS; p++) begin
+      if (route_req[p].valid && qps_hdr_is_msg(
+              route_req[p].hdr
+          ) && qps_hdr_type(
+              route_req[p].hdr
+          ) [2:0] == 3'b000 && (qps_hdr_dw(
+              route_req[p].hdr, 1
+          ) [7:0] == MsgErrNonfatal || qps_hdr_dw(
+              route_req[p].hdr, 1
+          ) [7:0] == MsgErrFatal)) begin
+        status_event[p][EvSecSystemError] = 1'b1;
       end
     end
 
