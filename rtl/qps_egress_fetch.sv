@@ -385,7 +385,7 @@ module qps_egress_fetch
       if (bad_ready[slot(head_ptr)+CTX_W'(k)]) bad_ctx = slot(head_ptr) + CTX_W'(k);
     end
     bad_release = open && !release_busy && |bad_ready;
-    build_bad = bad_release && build_exists && bad_ctx == build_ctx;
+    build_bad   = bad_release && build_exists && bad_ctx == build_ctx;
   end
 
   // A released TLP whose sop went out still owes its nullified eop beat
@@ -699,11 +699,6 @@ module qps_egress_fetch
   assert property (@(posedge clk) disable iff (!rst_n)
       nullify_owed && beat_ready |-> beat_load && beat_nullify && beat_eop)
   else $error("qps_egress_fetch: owed nullified eop not sent when ready");
-  for (genvar i = 0; i < CTX_DEPTH; i++) begin : g_bad_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-        open && bad_ready[i] && !release_busy |-> bad_release)
-    else $error("qps_egress_fetch: bad context not released at once");
-  end
   assert property (@(posedge clk) disable iff (!rst_n) accept && accept_eop && !accept_nullify |-> !ctx[accept_ctx].done)
   else $error("qps_egress_fetch: eop of a context already ended");
   for (genvar i = 0; i < CTX_DEPTH; i++) begin : g_ctx_check

@@ -8,7 +8,7 @@ class qps_directed_listener extends qps_port_listener;
   qps_directed_test test;
 
   function new(qps_env env, qps_directed_test test);
-    this.env = env;
+    this.env  = env;
     this.test = test;
   endfunction
 
@@ -97,14 +97,12 @@ virtual class qps_directed_test extends qps_test;
       env.wait_cycles(1);
       waited++;
     end
-    check(waited < limit, $sformatf("traffic still running after %0d cycles, %0d deliveries expected",
-                                    limit, env.sb.outstanding()));
+    check(waited < limit, $sformatf(
+          "traffic still running after %0d cycles, %0d deliveries expected",
+          limit,
+          env.sb.outstanding()
+          ));
     env.wait_cycles(idle_cycles);
-  endtask
-
-  task send_and_wait(int port, qps_tlp tlp, int gap_percent = 0);
-    qps_rx_item item = send(port, tlp, gap_percent);
-    env.wait_sent(item);
   endtask
 
   task read_expect(int port, int offset, bit [31:0] mask, bit [31:0] expected, string what);
@@ -126,8 +124,8 @@ virtual class qps_directed_test extends qps_test;
       env.wait_cycles(1);
       waited++;
     end
-    check(env.dll[port].link_up == up, $sformatf("port %0d link still %s after %0d cycles", port,
-                                                 up ? "down" : "up", limit));
+    check(env.dll[port].link_up == up, $sformatf(
+          "port %0d link still %s after %0d cycles", port, up ? "down" : "up", limit));
   endtask
 
   // Free plus allocated lines is 1,024 in every read, and nothing is allocated at idle
@@ -137,13 +135,13 @@ virtual class qps_directed_test extends qps_test;
     int allocated;
     read_bridge(0, REG_BUF_STATUS, value);
     free_lines = int'(value[10:0]);
-    allocated = int'(value[26:16]);
+    allocated  = int'(value[26:16]);
     note($sformatf("buffer %s: %0d lines free, %0d allocated", when, free_lines, allocated));
     check(free_lines + allocated == 1024, $sformatf(
           "buffer %s: %0d free plus %0d allocated lines is not 1024", when, free_lines, allocated));
     if (idle)
-      check(allocated == 0, $sformatf("buffer %s: %0d lines still allocated at idle", when,
-                                      allocated));
+      check(allocated == 0, $sformatf(
+            "buffer %s: %0d lines still allocated at idle", when, allocated));
   endtask
 
   // Configuration request of our own, for several in flight at once
@@ -171,7 +169,7 @@ virtual class qps_directed_test extends qps_test;
                           bit [7:0] tag);
     qps_tlp tlp = new_mem_write(address, bytes, requester);
     tlp.ftype = kind;
-    tlp.tag = tag;
+    tlp.tag   = tag;
     return tlp;
   endfunction
 endclass
@@ -216,7 +214,7 @@ class qps_test_throughput extends qps_directed_test;
   endfunction
 
   function void issue_read(int port, int slot);
-    bit [7:0] tag = 8'(32 * (port - 1) + slot);
+    bit [ 7:0] tag = 8'(32 * (port - 1) + slot);
     bit [63:0] address = address_in(port, 1'b1, READ_BYTES * (next_page[port] % 4096));
     next_page[port]++;
     remaining[tag] = READ_BYTES;
@@ -226,12 +224,14 @@ class qps_test_throughput extends qps_directed_test;
   // A drive answers a read at once with 512-byte completions
   function void answer_read(int port, qps_tlp read);
     int total = read.request_byte_count();
+    bit [15:0] completer = device(port);
     // The Gen1 drive sends faster than its negotiated rate but well below line rate
     int gap = (port == slow_port) ? 80 : 0;
     for (int offset = 0; offset < total; offset += COMPLETION_BYTES) begin
-      qps_tlp cpl = new_completion(read, device(port), CPL_SC, total - offset,
-                                   7'(read.address + 64'(offset)), COMPLETION_BYTES / 4);
-      cpl.fill_payload(COMPLETION_BYTES / 4);
+      bit [6:0] lower = 7'(read.address + 64'(offset));
+      int dwords = COMPLETION_BYTES / 4;
+      qps_tlp cpl = new_completion(read, completer, CPL_SC, total - offset, lower, dwords);
+      cpl.fill_payload(dwords);
       void'(env.send(port, cpl, gap));
     end
   endfunction
@@ -280,13 +280,18 @@ class qps_test_throughput extends qps_directed_test;
         if (!gapped) begin
           gap_tlps++;
           if (gap_tlps <= 3)
-            note($sformatf("transmit valid low at cycle %0d after %0d beats of a TLP started at cycle %0d by completer %04h",
-                           qps_report::cycle, tlp_beats, tlp_start, tlp_source));
+            note($sformatf(
+                 "transmit valid low at cycle %0d after %0d beats of a TLP started at cycle %0d by completer %04h",
+                 qps_report::cycle,
+                 tlp_beats,
+                 tlp_start,
+                 tlp_source
+                 ));
         end
         gapped = 1'b1;
       end
-      if (valid && ready) tlp_beats++;
       if (valid && ready) begin
+        tlp_beats++;
         if (sop) begin
           inside_tlp = !eop;
           gapped = 1'b0;
@@ -302,14 +307,16 @@ class qps_test_throughput extends qps_directed_test;
   // Posted burst from the root complex, so the upstream posted class takes the shared pool
   task grow_posted_credits();
     qps_dll_rx rx = env.dll[0].rx;
-    int available;
+    int minimum = initial_data_credits(0, CLASS_P);
     int count = 24 * NUM_DOWN;
+    int available;
     int allocated;
     int most = 0;
     note($sformatf("posted burst of %0d writes of 512 bytes from port 0", count));
-    for (int i = 0; i < count; i++)
-    void'(send(0, new_mem_write(address_in(1 + i % NUM_DOWN, 1'b0, 512 * (i / NUM_DOWN)), 512,
-                                root())));
+    for (int i = 0; i < count; i++) begin
+      bit [63:0] address = address_in(1 + i % NUM_DOWN, 1'b0, 512 * (i / NUM_DOWN));
+      void'(send(0, new_mem_write(address, 512, root())));
+    end
 
     // Credits outstanding at the partner, sampled while the burst runs
     while (rx.pending.size() > 0 || rx.current != null) begin
@@ -319,11 +326,16 @@ class qps_test_throughput extends qps_directed_test;
     end
     settle();
     available = (rx.adv_d[CLASS_P] - rx.consumed_d[CLASS_P]) & 12'hfff;
-    note($sformatf("upstream posted data credits available: at most %0d during the burst, %0d after it (minimum %0d)",
-                   most, available, initial_data_credits(0, CLASS_P)));
-    check(most > initial_data_credits(0, CLASS_P) || available > initial_data_credits(0, CLASS_P),
-          $sformatf("upstream posted data credits never grew above %0d, so the shared pool was not taken",
-                    initial_data_credits(0, CLASS_P)));
+    note($sformatf(
+         "upstream posted data credits: at most %0d during the burst, %0d after it (minimum %0d)",
+         most,
+         available,
+         minimum
+         ));
+    check(most > minimum || available > minimum, $sformatf(
+          "upstream posted data credits never grew above %0d, so the shared pool was not taken",
+          minimum
+          ));
   endtask
 
   virtual task body();
@@ -341,7 +353,7 @@ class qps_test_throughput extends qps_directed_test;
     running = 1'b1;
     note($sformatf("%0d reads of %0d bytes outstanding per drive", READS_PER_DRIVE, READ_BYTES));
     for (int p = 1; p < NUM_PORTS; p++)
-    for (int slot = 0; slot < READS_PER_DRIVE; slot++) issue_read(p, slot);
+      for (int slot = 0; slot < READS_PER_DRIVE; slot++) issue_read(p, slot);
     while (first_sop < 0 && waited < 20000) begin
       env.wait_cycles(1);
       waited++;
@@ -354,9 +366,10 @@ class qps_test_throughput extends qps_directed_test;
 
     // Count TLP bytes over the window
     window_start = first_sop + 1000;
-    window_end = window_start + WINDOW;
-    note($sformatf("first completion sop at cycle %0d, window %0d to %0d", first_sop,
-                   window_start, window_end));
+    window_end   = window_start + WINDOW;
+    note($sformatf(
+         "first completion sop at cycle %0d, window %0d to %0d", first_sop, window_start, window_end
+         ));
     while (qps_report::cycle < window_end) begin
       env.wait_cycles(2000);
       note($sformatf("%0d reads done, %0d bytes in the window so far", reads_done, window_bytes));
@@ -368,13 +381,18 @@ class qps_test_throughput extends qps_directed_test;
         drain_pool ? " after a posted burst" : "";
     $display("MEASURED throughput%s %.1f bytes/cycle over %0d cycles (target at least 48)",
              condition, rate, WINDOW);
-    check(rate >= 48.0, $sformatf("upstream egress carried %.1f bytes/cycle, target at least 48",
-                                  rate));
-    note($sformatf("%0d TLPs in the window, %0d TLPs with transmit valid low between sop and eop (%0d cycles)",
-                   window_tlps, gap_tlps, gap_cycles));
+    check(rate >= 48.0, $sformatf(
+          "upstream egress carried %.1f bytes/cycle, target at least 48", rate));
+    note($sformatf(
+         "%0d TLPs in the window, %0d TLPs with transmit valid low between sop and eop (%0d cycles)",
+         window_tlps,
+         gap_tlps,
+         gap_cycles
+         ));
     check(gap_tlps == 0, $sformatf(
           "%0d TLPs from drives at least at their negotiated rate left the upstream port with gaps",
-          gap_tlps));
+          gap_tlps
+          ));
   endtask
 endclass
 
@@ -415,10 +433,16 @@ class qps_test_latency extends qps_directed_test;
   function qps_tlp shape(int source, int target, int which);
     bit [15:0] requester = (source == 0) ? root() : device(source);
     bit [15:0] completion_target = (target == 0) ? root() : device(target);
-    bit [63:0] wide = (target == 0) ? qps_address_map::host_address(8) :
-        address_in(target, 1'b1, 8192);
-    bit [63:0] narrow = (target == 0) ? 64'h0000_0000_1000_0000 : address_in(target, 1'b0, 8192);
+    bit [63:0] wide;
+    bit [63:0] narrow;
     qps_tlp tlp;
+    if (target == 0) begin
+      wide   = qps_address_map::host_address(8);
+      narrow = 64'h0000_0000_1000_0000;
+    end else begin
+      wide   = address_in(target, 1'b1, 8192);
+      narrow = address_in(target, 1'b0, 8192);
+    end
     case (which)
       0: begin
         tlp = new_mem_write(wide, 512, requester, 1'b1);
@@ -447,16 +471,21 @@ class qps_test_latency extends qps_directed_test;
     qps_tlp tlp = shape(source, target, which);
     watch_source = source;
     watch_target = target;
-    watch_done = 1'b0;
+    watch_done   = 1'b0;
     fork
       watch();
     join_none
     void'(send(source, tlp));
     while (!watch_done) env.wait_cycles(1);
-    check(watch_latency >= 0, $sformatf("port %0d to port %0d: %s never left", source, target,
-                                        tlp.sprint()));
-    check(watch_latency <= 32, $sformatf("port %0d to port %0d: %s took %0d cycles, target at most 32",
-                                         source, target, tlp.sprint(), watch_latency));
+    check(watch_latency >= 0, $sformatf(
+          "port %0d to port %0d: %s never left", source, target, tlp.sprint()));
+    check(watch_latency <= 32, $sformatf(
+          "port %0d to port %0d: %s took %0d cycles, target at most 32",
+          source,
+          target,
+          tlp.sprint(),
+          watch_latency
+          ));
     if (watch_latency > worst[source][target]) worst[source][target] = watch_latency;
     if (which == 0 && source != 0 && target == 0 && watch_latency > worst_long_write)
       worst_long_write = watch_latency;
@@ -469,14 +498,14 @@ class qps_test_latency extends qps_directed_test;
     for (int s = 0; s < NUM_PORTS; s++) for (int t = 0; t < NUM_PORTS; t++) worst[s][t] = -1;
 
     for (int source = 0; source < NUM_PORTS; source++)
-    for (int target = 0; target < NUM_PORTS; target++) begin
-      if (source == target || (source != 0 && target != 0 && !PEER_TO_PEER)) continue;
-      note($sformatf("port %0d to port %0d", source, target));
-      for (int which = 0; which < 5; which++) repeat (2) measure(source, target, which);
-      $display("MEASURED latency port %0d to port %0d worst %0d cycles (target at most 32)", source,
-               target, worst[source][target]);
-      if (worst[source][target] > overall) overall = worst[source][target];
-    end
+      for (int target = 0; target < NUM_PORTS; target++) begin
+        if (source == target || (source != 0 && target != 0 && !PEER_TO_PEER)) continue;
+        note($sformatf("port %0d to port %0d", source, target));
+        for (int which = 0; which < 5; which++) repeat (2) measure(source, target, which);
+        $display("MEASURED latency port %0d to port %0d worst %0d cycles (target at most 32)",
+                 source, target, worst[source][target]);
+        if (worst[source][target] > overall) overall = worst[source][target];
+      end
     $display(
         "MEASURED latency x%0d to x8, 512-byte write with 4-dword header and digest, worst %0d cycles (target at most 32)",
         DOWN_LANES, worst_long_write);
@@ -514,20 +543,24 @@ class qps_test_back_to_back extends qps_directed_test;
   // A TLP of one beat on both sides: at most 32 bytes with header
   function qps_tlp single(int source, int target, int index);
     bit [15:0] requester = (source == 0) ? root() : device(source);
-    bit [63:0] narrow = (target == 0) ? 64'h0000_0000_1000_0000 + 64'(64 * index) :
-        address_in(target, 1'b0, 64 * index);
-    bit [63:0] wide = (target == 0) ? qps_address_map::host_address(index % 64) :
-        address_in(target, 1'b1, 64 * index);
+    bit [63:0] target_id = {8'(qps_address_map::secondary_bus(target)), 56'h0};
+    bit [63:0] narrow;
+    bit [63:0] wide;
     qps_tlp tlp;
+    if (target == 0) begin
+      narrow = 64'h0000_0000_1000_0000 + 64'(64 * index);
+      wide   = qps_address_map::host_address(index % 64);
+    end else begin
+      narrow = address_in(target, 1'b0, 64 * index);
+      wide   = address_in(target, 1'b1, 64 * index);
+    end
     tag++;
     case (index % 4)
       0: tlp = new_mem_write(narrow, 4 * $urandom_range(5, 1), requester);
       1: tlp = new_mem_write(wide, 4 * $urandom_range(4, 1), requester, 1'b1);
       2: tlp = new_mem_read(narrow, 4 * $urandom_range(4, 1), requester, tag);
       default: begin
-        if (source == 0)
-          tlp = new_message(MSG_BY_ID, MSG_VENDOR_1, requester, {
-                            8'(qps_address_map::secondary_bus(target)), 56'h0});
+        if (source == 0) tlp = new_message(MSG_BY_ID, MSG_VENDOR_1, requester, target_id);
         else tlp = new_message(MSG_TO_RC, MSG_PM_PME, requester);
       end
     endcase
@@ -563,14 +596,19 @@ class qps_test_back_to_back extends qps_directed_test;
     for (int i = 0; i < 96; i++) void'(send(0, single(0, open_port, 4 * i)));
     settle();
     counting = 1'b0;
-    note($sformatf("%0d TLPs left port %0d between cycles %0d and %0d", egress_sops, open_port,
-                   first_egress_sop, last_egress_sop));
+    note($sformatf(
+         "%0d TLPs left port %0d between cycles %0d and %0d",
+         egress_sops,
+         open_port,
+         first_egress_sop,
+         last_egress_sop
+         ));
     check(egress_sops == 96, $sformatf("%0d of 96 writes left port %0d", egress_sops, open_port));
 
     // Every drive to the root complex, whose posted credits cover four TLPs
     note("single-beat TLPs from every drive to port 0");
     for (int i = 0; i < 40; i++)
-    for (int p = 1; p < NUM_PORTS; p++) void'(send(p, single(p, 0, i)));
+      for (int p = 1; p < NUM_PORTS; p++) void'(send(p, single(p, 0, i)));
     settle();
 
     // Everything at once
@@ -626,11 +664,18 @@ class qps_test_broadcast_slot_empty extends qps_directed_test;
     if (info[0]) begin
       read_bridge(port, REG_LOG_HDR0, header[0]);
       read_bridge(port, REG_LOG_HDR0 + 4, header[1]);
-      note($sformatf("port %0d log head %s: reason %0d, source port %0d, header %08h %08h", port,
-                     when, info[7:4], info[10:8], header[0], header[1]));
+      note($sformatf(
+           "port %0d log head %s: reason %0d, source port %0d, header %08h %08h",
+           port,
+           when,
+           info[7:4],
+           info[10:8],
+           header[0],
+           header[1]
+           ));
     end
-    read_expect(port, REG_REASON_COUNT0 + 4 * REASON_PORT_CLOSED, 32'hffff_ffff, 0,
-                {"PORT_CLOSED count ", when});
+    read_expect(port, REG_REASON_COUNT0 + 4 * REASON_PORT_CLOSED, 32'hffff_ffff, 0, {
+                "PORT_CLOSED count ", when});
     read_expect(port, REG_LOG_CTL, 32'h7, 0, {"log record count ", when});
     read_expect(port, REG_LOG_FULL_DROPS, 32'hffff_ffff, 0, {"log full drops ", when});
     read_expect(port, REG_ERR_STS, 32'hff, 0, {"error status ", when});
@@ -638,7 +683,7 @@ class qps_test_broadcast_slot_empty extends qps_directed_test;
 
   virtual task body();
     int sent = 0;
-    int earlier[NUM_PORTS];
+    int earlier  [NUM_PORTS];
     configure();
 
     // Broadcasts skip the empty slot
@@ -649,8 +694,8 @@ class qps_test_broadcast_slot_empty extends qps_directed_test;
     end
     settle();
     for (int p = 1; p < NUM_PORTS; p++)
-    check(broadcasts[p] == ((p == empty_port) ? 0 : sent), $sformatf(
-          "port %0d received %0d of %0d broadcasts", p, broadcasts[p], sent));
+      check(broadcasts[p] == ((p == empty_port) ? 0 : sent), $sformatf(
+            "port %0d received %0d of %0d broadcasts", p, broadcasts[p], sent));
     expect_no_record(empty_port, "after broadcasts to the empty slot");
 
     // A broadcast queued at a port that closes is discarded without a record
@@ -669,16 +714,16 @@ class qps_test_broadcast_slot_empty extends qps_directed_test;
     settle();
     check(broadcasts[1] == earlier[1], $sformatf("port 1 received a broadcast it had discarded"));
     for (int p = 2; p < NUM_PORTS; p++)
-    check(broadcasts[p] == ((p == empty_port) ? 0 : earlier[p] + 1), $sformatf(
-          "port %0d received %0d broadcasts, expected %0d", p, broadcasts[p], earlier[p] + 1));
+      check(broadcasts[p] == ((p == empty_port) ? 0 : earlier[p] + 1), $sformatf(
+            "port %0d received %0d broadcasts, expected %0d", p, broadcasts[p], earlier[p] + 1));
     expect_no_record(1, "after a broadcast discarded at close");
 
     // Broadcasts reach the reopened port again
     earlier = broadcasts;
     for (int i = 0; i < 6; i++) void'(send(0, broadcast(i)));
     settle();
-    check(broadcasts[1] == earlier[1] + 6, $sformatf("port 1 received %0d of 6 broadcasts after reopening",
-                                                    broadcasts[1] - earlier[1]));
+    check(broadcasts[1] == earlier[1] + 6, $sformatf(
+          "port 1 received %0d of 6 broadcasts after reopening", broadcasts[1] - earlier[1]));
     expect_no_record(empty_port, "at the end");
   endtask
 endclass
@@ -699,6 +744,11 @@ class qps_test_digest_header_only extends qps_directed_test;
     bit [15:0] scanner = make_id(0, 2, 0);
     configure();
     for (int port = 1; port < NUM_PORTS; port++) begin
+      bit [63:0] drive_id = {8'(qps_address_map::secondary_bus(port)), 56'h0};
+      bit [15:0] drive_zero = make_id(qps_address_map::secondary_bus(port), 0, 0);
+      bit [63:0] host = qps_address_map::host_address(port);
+      bit [63:0] hole = qps_address_map::memory_limit(port) + 64'h1001;
+      bit [63:0] own = address_in(port, 1'b0, 64);
       qps_tlp request;
       note($sformatf("header-only TLPs with a digest between port 0 and port %0d", port));
 
@@ -707,24 +757,19 @@ class qps_test_digest_header_only extends qps_directed_test;
       void'(send(0, with_digest(new_mem_read(address_in(port, 1'b1, 512), 64, root(), 8'h02))));
       request = new_mem_read(address_in(port, 1'b0, 0), 4, device(port), 8'h03);
       void'(send(0, with_digest(new_completion(request, root(), CPL_UR, 4, 7'h0, 0))));
-      void'(send(0, with_digest(new_message(MSG_BY_ID, MSG_VENDOR_1, root(), {
-                 8'(qps_address_map::secondary_bus(port)), 56'h0}))));
-      void'(send(0, with_digest(new_cfg(1'b1, 1'b0, make_id(qps_address_map::secondary_bus(port),
-                                                         0, 0), 0, 4'hf, 0, scanner, 8'(port)))));
+      void'(send(0, with_digest(new_message(MSG_BY_ID, MSG_VENDOR_1, root(), drive_id))));
+      void'(send(0, with_digest(new_cfg(1'b1, 1'b0, drive_zero, 0, 4'hf, 0, scanner, 8'(port)))));
 
       // Drive to the root complex
-      void'(send(port, with_digest(new_mem_read(qps_address_map::host_address(port), 32,
-                                                device(port), 8'h04))));
+      void'(send(port, with_digest(new_mem_read(host, 32, device(port), 8'h04))));
       void'(send(port, with_digest(new_message(MSG_TO_RC, MSG_PM_PME, device(port)))));
       void'(send(port, with_digest(new_message(MSG_BY_ID, MSG_VENDOR_1, device(port), 64'h0))));
-      request = new_mem_read(qps_address_map::host_address(port), 4, root(), 8'h05);
+      request = new_mem_read(host, 4, root(), 8'h05);
       void'(send(port, with_digest(new_completion(request, device(port), CPL_CA, 4, 7'h0, 0))));
 
       // Requests the switch answers
-      void'(send(0, with_digest(new_mem_read(qps_address_map::memory_limit(port) + 64'h1000, 8,
-                                             root(), 8'h06))));
-      void'(send(port, with_digest(new_mem_read(address_in(port, 1'b0, 64), 8, device(port),
-                                                8'h07))));
+      void'(send(0, with_digest(new_mem_read(hole, 8, root(), 8'h06))));
+      void'(send(port, with_digest(new_mem_read(own, 8, device(port), 8'h07))));
       settle();
     end
 
@@ -733,10 +778,10 @@ class qps_test_digest_header_only extends qps_directed_test;
       note("header-only TLPs with a digest between the downstream ports");
       for (int port = 1; port < NUM_PORTS; port++) begin
         int peer = (port % NUM_DOWN) + 1;
-        void'(send(port, with_digest(new_mem_read(address_in(peer, 1'b1, 128), 16, device(port),
-                                                  8'h08))));
-        void'(send(port, with_digest(new_message(MSG_BY_ID, MSG_VENDOR_1, device(port), {
-                   8'(qps_address_map::secondary_bus(peer)), 56'h0}))));
+        bit [63:0] peer_id = {8'(qps_address_map::secondary_bus(peer)), 56'h0};
+        bit [63:0] peer_memory = address_in(peer, 1'b1, 128);
+        void'(send(port, with_digest(new_mem_read(peer_memory, 16, device(port), 8'h08))));
+        void'(send(port, with_digest(new_message(MSG_BY_ID, MSG_VENDOR_1, device(port), peer_id))));
       end
       settle();
     end
@@ -771,16 +816,39 @@ class qps_test_config_read_data extends qps_directed_test;
     read_expect(port, 12'h100, 32'hffff_ffff, 32'h0001_000b, "QPS_VSEC_CAP");
     read_expect(port, 12'h104, 32'hffff_ffff, 32'h0881_0051, "QPS_VSEC_HDR");
     read_expect(port, 12'h14c, 32'h0000_ffff, 32'd64, "QPS_RX_GAP_LIMIT");
-    read_expect(port, 12'h150, 32'h0000_0177, {23'h0, PEER_TO_PEER, 1'b0, 3'(NUM_DOWN), 1'b0,
-                                               3'(port)}, "QPS_PORT_INFO");
+    read_expect(port, 12'h150, 32'h0000_0177, {
+                23'h0, PEER_TO_PEER, 1'b0, 3'(NUM_DOWN), 1'b0, 3'(port)}, "QPS_PORT_INFO");
     if (down)
-      read_expect(port, REG_BUS, 32'h00ff_ffff, {8'h0, 8'(qps_address_map::subordinate_bus(port)),
-                                                 8'(qps_address_map::secondary_bus(port)),
-                                                 8'(qps_address_map::internal_bus)}, "bus numbers");
+      read_expect(port, REG_BUS, 32'h00ff_ffff, {
+                  8'h0,
+                  8'(qps_address_map::subordinate_bus(port)),
+                  8'(qps_address_map::secondary_bus(port)),
+                  8'(qps_address_map::internal_bus)
+                  }, "bus numbers");
     else
-      read_expect(port, REG_BUS, 32'h00ff_ffff, {8'h0, 8'(qps_address_map::last_bus()),
-                                                 8'(qps_address_map::internal_bus),
-                                                 8'(qps_address_map::primary_bus)}, "bus numbers");
+      read_expect(port, REG_BUS, 32'h00ff_ffff, {
+                  8'h0,
+                  8'(qps_address_map::last_bus()),
+                  8'(qps_address_map::internal_bus),
+                  8'(qps_address_map::primary_bus)
+                  }, "bus numbers");
+  endtask
+
+  // Each bridge logged UNSUPPORTED with its Device Status bits, then clear them
+  task check_unsupported(string when);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit [31:0] errors;
+      bit [31:0] control;
+      string summary;
+      read_bridge(p, REG_ERR_STS, errors);
+      read_bridge(p, REG_DEVICE_CONTROL, control);
+      summary = $sformatf("port %0d after %s: QPS_ERR_STS %08h, Device Status %04h", p, when,
+                          errors, control[31:16]);
+      note(summary);
+      check(errors[KIND_UNSUPPORTED] && control[19] && control[17], summary);
+      write_bridge(p, REG_ERR_STS, 32'h0000_00ff);
+      write_bridge(p, REG_DEVICE_CONTROL, 32'h000f_0000, 4'b1100);
+    end
   endtask
 
   task link_cycle(int port);
@@ -794,6 +862,7 @@ class qps_test_config_read_data extends qps_directed_test;
 
   virtual task body();
     int offsets[8] = '{12'h000, 12'h008, 12'h018, 12'h040, 12'h04c, 12'h100, 12'h14c, 12'h150};
+    bit [63:0] hole = qps_address_map::memory_limit(1) + 64'h1001;
     bit [7:0] sent[$];
     configure();
 
@@ -807,37 +876,38 @@ class qps_test_config_read_data extends qps_directed_test;
     note("32 configuration reads in flight together");
     for (int i = 0; i < 32; i++) begin
       int port = i % NUM_PORTS;
-      qps_tlp tlp = (port == 0) ? local_cfg(1'b0, 1'b0, upstream_bridge(), offsets[i % 8], 4'hf, 0) :
-          local_cfg(1'b1, 1'b0, downstream_bridge(port), offsets[i % 8], 4'hf, 0);
+      qps_tlp tlp;
+      if (port == 0) tlp = local_cfg(1'b0, 1'b0, upstream_bridge(), offsets[i%8], 4'hf, 0);
+      else tlp = local_cfg(1'b1, 1'b0, downstream_bridge(port), offsets[i%8], 4'hf, 0);
       sent.push_back(tlp.tag);
       void'(send(0, tlp));
     end
     settle();
-    check(order.size() == sent.size(), $sformatf("%0d of %0d read completions arrived",
-                                                 order.size(), sent.size()));
+    check(order.size() == sent.size(), $sformatf(
+          "%0d of %0d read completions arrived", order.size(), sent.size()));
     foreach (sent[i])
-    if (i < order.size())
-      check(order[i] == sent[i], $sformatf("completion %0d has tag %02h, expected %02h", i,
-                                           order[i], sent[i]));
+      if (i < order.size())
+        check(order[i] == sent[i], $sformatf(
+              "completion %0d has tag %02h, expected %02h", i, order[i], sent[i]));
 
-    // Errors on the drives while configuration reads are in flight
-    note("UR answers on every drive while configuration reads are in flight");
+    // Errors on the drives, first alone, then while configuration reads are in flight
+    note("reads answered with UR on every port with no configuration request in flight");
+    void'(send(0, new_mem_read(hole, 8, local_requester, 8'h30)));
+    for (int p = 1; p < NUM_PORTS; p++)
+      void'(send(p, new_mem_read(address_in(p, 1'b0, 64), 8, device(p), 8'h30)));
+    settle();
+    check_unsupported("UR answers alone");
+    note("reads answered with UR on every port while configuration reads are in flight");
     for (int i = 0; i < 16; i++) begin
-      void'(send(0, local_cfg(1'b0, 1'b0, upstream_bridge(), offsets[i % 8], 4'hf, 0)));
-      if (i % 4 == 0)
+      void'(send(0, local_cfg(1'b0, 1'b0, upstream_bridge(), offsets[i%8], 4'hf, 0)));
+      if (i % 4 == 0) begin
+        void'(send(0, new_mem_read(hole + 64'(64 * i), 8, local_requester, 8'(8'h31 + i))));
         for (int p = 1; p < NUM_PORTS; p++)
         void'(send(p, new_mem_read(address_in(p, 1'b0, 64 * i), 8, device(p), 8'(i))));
+      end
     end
     settle();
-    for (int p = 1; p < NUM_PORTS; p++) begin
-      bit [31:0] errors;
-      bit [31:0] control;
-      read_bridge(p, REG_ERR_STS, errors);
-      read_bridge(p, REG_DEVICE_CONTROL, control);
-      check(errors[KIND_UNSUPPORTED] && control[19] && control[17], $sformatf(
-            "port %0d after UR answers: QPS_ERR_STS %08h, Device Status %04h", p, errors,
-            control[31:16]));
-    end
+    check_unsupported("UR answers during configuration reads");
 
     // MSI on Data Link Layer State Changed
     note("MSI writes of bridge 1");
@@ -848,12 +918,12 @@ class qps_test_config_read_data extends qps_directed_test;
     write_bridge(1, REG_MSI_CONTROL, 32'h0001_0000, 4'b0100);
     write_bridge(1, REG_SLOT_CONTROL, 32'h0000_1020, 4'b0011);
     link_cycle(1);
-    check(msi_writes == 1, $sformatf("%0d MSI writes after the first link change, expected 1",
-                                     msi_writes));
+    check(msi_writes == 1, $sformatf(
+          "%0d MSI writes after the first link change, expected 1", msi_writes));
     write_bridge(1, REG_SLOT_CONTROL, 32'h0100_0000, 4'b1000);
     link_cycle(1);
-    check(msi_writes == 2, $sformatf("%0d MSI writes after clearing the status, expected 2",
-                                     msi_writes));
+    check(msi_writes == 2, $sformatf(
+          "%0d MSI writes after clearing the status, expected 2", msi_writes));
 
     // Disable the events before MSI, so the bridge never raises its own INTA
     write_bridge(1, REG_SLOT_CONTROL, 32'h0000_0000, 4'b0011);
@@ -865,13 +935,14 @@ endclass
 
 // Lines of configuration writes, UR requests with data and nullified tails all come back
 class qps_test_line_accounting extends qps_directed_test;
-  bit [7:0] tag;
+  bit [ 7:0] tag;
+
+  // Host requests use an ID of their own, so their UR answers never meet the agent's tags
   bit [15:0] host;
 
-  // Host requests use their own ID, so their UR answers never meet the agent's tags
   function new();
     super.new("line_accounting");
-    tag = 8'h00;
+    tag  = 8'h00;
     host = make_id(0, 4, 0);
   endfunction
 
@@ -883,13 +954,14 @@ class qps_test_line_accounting extends qps_directed_test;
   // Requests with data that the switch answers with UR
   function void ur_with_data(int round);
     bit [63:0] hole = 64'h0000_0000_2000_0000 + 64'(64 * round);
+    int bus = qps_address_map::secondary_bus(1 + round % NUM_DOWN);
+    bit [15:0] other_device = make_id(qps_address_map::primary_bus, 1, 0);
+    bit [15:0] behind_port = make_id(bus, 3 + round % 29, 0);
+    bit [15:0] no_bus = make_id(qps_address_map::last_bus() + 1, 0, 0);
     qps_tlp tlp;
-    void'(send(0, local_cfg(1'b0, 1'b1, make_id(qps_address_map::primary_bus, 1, 0), 12'h00c,
-                            4'h1, $urandom())));
-    void'(send(0, local_cfg(1'b1, 1'b1, make_id(qps_address_map::secondary_bus(1 + round % NUM_DOWN),
-                                                 3 + round % 29, 0), 12'h010, 4'hf, $urandom())));
-    void'(send(0, local_cfg(1'b1, 1'b1, make_id(qps_address_map::last_bus() + 1, 0, 0), 12'h010,
-                            4'hf, $urandom())));
+    void'(send(0, local_cfg(1'b0, 1'b1, other_device, 12'h00c, 4'h1, $urandom())));
+    void'(send(0, local_cfg(1'b1, 1'b1, behind_port, 12'h010, 4'hf, $urandom())));
+    void'(send(0, local_cfg(1'b1, 1'b1, no_bus, 12'h010, 4'hf, $urandom())));
     void'(send(0, atomic(TYPE_FETCH_ADD, hole, 8, host, next_tag())));
     void'(send(0, atomic(TYPE_CAS, hole + 64'h20, 32, host, next_tag())));
     tlp = new_mem_write(address_in(1, 1'b0, 0), 4, host);
@@ -903,17 +975,16 @@ class qps_test_line_accounting extends qps_directed_test;
       void'(send(0, tlp));
     end
     for (int p = 1; p < NUM_PORTS; p++) begin
-      void'(send(p, new_cfg(1'b0, 1'b1, make_id(qps_address_map::internal_bus, 0, 0), 12'h00c,
-                            4'h1, $urandom(), device(p), next_tag())));
+      bit [15:0] bridge = make_id(qps_address_map::internal_bus, 0, 0);
+      void'(send(p, new_cfg(1'b0, 1'b1, bridge, 12'h00c, 4'h1, $urandom(), device(p), next_tag())));
       void'(send(p, atomic(TYPE_SWAP, address_in(p, 1'b0, 64 * round), 8, device(p), next_tag())));
     end
   endfunction
 
   // Posted writes that nothing claims
   function void unclaimed_writes(int round);
-    for (int i = 0; i < 8; i++)
-    void'(send(0, new_mem_write(qps_address_map::memory_limit(1) + 64'h1001 + 64'(512 * i), 512,
-                                host)));
+    bit [63:0] hole = qps_address_map::memory_limit(1) + 64'h1001;
+    for (int i = 0; i < 8; i++) void'(send(0, new_mem_write(hole + 64'(512 * i), 512, host)));
     for (int p = 1; p < NUM_PORTS; p++)
     void'(send(p, new_mem_write(address_in(p, 1'b1, 4096 * round), 512, device(p))));
   endfunction
@@ -949,8 +1020,10 @@ class qps_test_line_accounting extends qps_directed_test;
     for (int p = 1; p < NUM_PORTS; p++) env.dll[p].tx.backpressure_percent = 50;
 
     for (int round = 0; round < 8; round++) begin
-      note($sformatf("round %0d: configuration writes, UR requests with data, unclaimed and nullified writes",
-                     round));
+      note($sformatf(
+           "round %0d: configuration writes, UR requests with data, unclaimed and nullified writes",
+           round
+           ));
       if (round == 3) begin
         // Hold a write at a stalled port so the switch is certainly not idle during the read
         settle();
@@ -991,18 +1064,28 @@ class qps_test_scan_devices extends qps_directed_test;
   task probe(int port, int device_number, int function_number, bit forwarded, bit write = 1'b0);
     bit [31:0] value;
     bit [2:0] status;
-    bit [15:0] target = make_id(qps_address_map::secondary_bus(port), device_number,
-                                function_number);
+    int bus = qps_address_map::secondary_bus(port);
+    bit [15:0] target = make_id(bus, device_number, function_number);
     env.cfg.access(1'b1, write, target, 0, 4'hf, 32'h0, value, status);
     if (forwarded) begin
-      check(status == CPL_SC, $sformatf("device %0d function %0d behind port %0d: status %0d, expected SC",
-                                        device_number, function_number, port, status));
+      check(status == CPL_SC, $sformatf(
+            "device %0d function %0d behind port %0d: status %0d, expected SC",
+            device_number,
+            function_number,
+            port,
+            status
+            ));
       if (!write)
-        check(value == 32'hc0de_1d0f, $sformatf("device %0d behind port %0d read %08h from the drive",
-                                                device_number, port, value));
+        check(value == 32'hc0de_1d0f, $sformatf(
+              "device %0d behind port %0d read %08h from the drive", device_number, port, value));
     end else begin
-      check(status == CPL_UR, $sformatf("device %0d function %0d behind port %0d: status %0d, expected UR",
-                                        device_number, function_number, port, status));
+      check(status == CPL_UR, $sformatf(
+            "device %0d function %0d behind port %0d: status %0d, expected UR",
+            device_number,
+            function_number,
+            port,
+            status
+            ));
     end
   endtask
 
@@ -1044,24 +1127,36 @@ class qps_test_nullify_cut_through extends qps_directed_test;
     env.wait_sent(item);
     settle(20000, 64);
     nullified_beats = env.dll[target].tx.nullified_count - nullified_before;
-    note($sformatf("port %0d to port %0d, %s: %0d nullified beats at the egress", source, target,
-                   tlp.kind_name(), nullified_beats));
+    note($sformatf(
+         "port %0d to port %0d, %s: %0d nullified beats at the egress",
+         source,
+         target,
+         tlp.kind_name(),
+         nullified_beats
+         ));
     check(env.dll[target].tx.delivered_count == delivered_before, $sformatf(
-          "port %0d to port %0d: a TLP was delivered while only a nullified one was sent", source,
-          target));
-    check(nullified_beats <= 1, $sformatf("port %0d to port %0d: %0d nullified endings of one TLP",
-                                          source, target, nullified_beats));
+          "port %0d to port %0d: a TLP was delivered while only a nullified one was sent",
+          source,
+          target
+          ));
+    check(nullified_beats <= 1, $sformatf(
+          "port %0d to port %0d: %0d nullified endings of one TLP", source, target, nullified_beats
+          ));
     if (must_start)
       check(nullified_beats == 1, $sformatf(
             "port %0d to port %0d: the TLP was not started before its tail %0d cycles later",
-            source, target, stall));
+            source,
+            target,
+            stall
+            ));
   endtask
 
   // An ordinary write and read on the same path afterwards
   task follow_up(int source, int target);
     bit [15:0] requester = (source == 0) ? root() : device(source);
-    bit [63:0] address = (target == 0) ? qps_address_map::host_address(source) :
-        address_in(target, 1'b1, 2048);
+    bit [63:0] address;
+    if (target == 0) address = qps_address_map::host_address(source);
+    else address = address_in(target, 1'b1, 2048);
     void'(send(source, new_mem_write(address, 256, requester)));
     void'(send(source, new_mem_read(address, 64, requester, 8'h44)));
     settle(20000, 64);
@@ -1106,7 +1201,7 @@ class qps_test_nullify_cut_through extends qps_directed_test;
     env.wait_cycles(300);
     env.dll[1].tx.stall = 1'b0;
     for (int i = 0; i < initial_data_credits(0, CLASS_P) / 32; i++)
-    void'(send(0, new_mem_write(address_in(1, 1'b1, 8192 + 512 * i), 512, root())));
+      void'(send(0, new_mem_write(address_in(1, 1'b1, 8192 + 512 * i), 512, root())));
     settle();
     check_buffer(1'b1, "after nullified writes toward a stalled port");
 
@@ -1145,11 +1240,11 @@ class qps_test_credit_wrap extends qps_directed_test;
   virtual function void on_delivered(int at, qps_tlp tlp);
     int direction;
     int kind = int'(tlp.tlp_class());
+    bit [15:0] own_id = tlp.is_cpl() ? tlp.completer_id : tlp.requester_id;
+    bit from_port = (own_id == device(port));
     super.on_delivered(at, tlp);
     if (at == port) direction = 0;
-    else if (at == 0 && tlp.requester_id == device(port) || at == 0 && tlp.is_cpl() &&
-             tlp.completer_id == device(port))
-      direction = 1;
+    else if (at == 0 && from_port) direction = 1;
     else return;
     headers[direction][kind]++;
     data[direction][kind] += tlp.data_credits();
@@ -1162,27 +1257,26 @@ class qps_test_credit_wrap extends qps_directed_test;
 
   virtual task body();
     string names[3] = '{"posted", "non-posted", "completion"};
-    string ways[2] = '{"toward", "from"};
+    string ways [2] = '{"toward", "from"};
     configure();
 
     note($sformatf("300 writes and 300 reads of 256 bytes each way through port %0d", port));
     for (int i = 0; i < 300; i++) begin
+      bit [63:0] host = qps_address_map::host_address(i % 256);
       void'(send(0, new_mem_write(address_in(port, 1'b0, 256 * (i % 4096)), 256, root())));
       void'(send(0, new_mem_read(address_in(port, 1'b1, 256 * (i % 4096)), 256, root(), 8'(i))));
-      void'(send(port, new_mem_write(qps_address_map::host_address(i % 256) + 64'(256 * (i % 16)),
-                                     256, device(port))));
-      void'(send(port, new_mem_read(qps_address_map::host_address(i % 256), 256, device(port),
-                                    8'(i))));
+      void'(send(port, new_mem_write(host + 64'(256 * (i % 16)), 256, device(port))));
+      void'(send(port, new_mem_read(host, 256, device(port), 8'(i))));
       throttle();
       if (i % 100 == 99) note($sformatf("%0d of each sent", i + 1));
     end
 
     note($sformatf("2100 compare-and-swap requests of 32 bytes each way through port %0d", port));
     for (int i = 0; i < 2100; i++) begin
-      void'(send(0, atomic(TYPE_CAS, address_in(port, 1'b0, 64'h20_0000 + 32 * (i % 32768)), 32,
-                           root(), 8'(i))));
-      void'(send(port, atomic(TYPE_CAS, qps_address_map::host_address(i % 256) + 64'(32 * (i % 128)),
-                              32, device(port), 8'(i))));
+      bit [63:0] drive = address_in(port, 1'b0, 64'h20_0000 + 32 * (i % 32768));
+      bit [63:0] host = qps_address_map::host_address(i % 256) + 64'(32 * (i % 128));
+      void'(send(0, atomic(TYPE_CAS, drive, 32, root(), 8'(i))));
+      void'(send(port, atomic(TYPE_CAS, host, 32, device(port), 8'(i))));
       throttle();
       if (i % 300 == 299) note($sformatf("%0d of each sent", i + 1));
     end
@@ -1190,13 +1284,24 @@ class qps_test_credit_wrap extends qps_directed_test;
 
     // The counters of every class wrapped in both directions
     for (int d = 0; d < 2; d++)
-    for (int k = 0; k < 3; k++) begin
-      note($sformatf("%s TLPs %s port %0d: %0d headers, %0d data credits", names[k], ways[d], port,
-                     headers[d][k], data[d][k]));
-      check(headers[d][k] > 256 && data[d][k] > 4096, $sformatf(
-            "%s credits %s port %0d did not wrap (%0d headers, %0d data credits)", names[k],
-            ways[d], port, headers[d][k], data[d][k]));
-    end
+      for (int k = 0; k < 3; k++) begin
+        note($sformatf(
+             "%s TLPs %s port %0d: %0d headers, %0d data credits",
+             names[k],
+             ways[d],
+             port,
+             headers[d][k],
+             data[d][k]
+             ));
+        check(headers[d][k] > 256 && data[d][k] > 4096, $sformatf(
+              "%s credits %s port %0d did not wrap (%0d headers, %0d data credits)",
+              names[k],
+              ways[d],
+              port,
+              headers[d][k],
+              data[d][k]
+              ));
+      end
   endtask
 endclass
 
@@ -1210,12 +1315,12 @@ class qps_test_reset_mid_traffic extends qps_directed_test;
 
   task traffic(int count);
     for (int i = 0; i < count; i++)
-    for (int p = 1; p < NUM_PORTS; p++) begin
-      void'(send(0, new_mem_write(address_in(p, 1'b0, 512 * i), 512, root()), 10));
-      void'(send(0, new_mem_read(address_in(p, 1'b1, 256 * i), 256, root(), 8'(16 * p + i))));
-      void'(send(p, new_mem_write(qps_address_map::host_address(i), 256, device(p)), 10));
-      void'(send(p, new_mem_read(qps_address_map::host_address(i), 128, device(p), 8'(i))));
-    end
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        void'(send(0, new_mem_write(address_in(p, 1'b0, 512 * i), 512, root()), 10));
+        void'(send(0, new_mem_read(address_in(p, 1'b1, 256 * i), 256, root(), 8'(16 * p + i))));
+        void'(send(p, new_mem_write(qps_address_map::host_address(i), 256, device(p)), 10));
+        void'(send(p, new_mem_read(qps_address_map::host_address(i), 128, device(p), 8'(i))));
+      end
   endtask
 
   function bit rx_quiet_edge();
@@ -1259,10 +1364,13 @@ class qps_test_reset_mid_traffic extends qps_directed_test;
         if (!data_low) data_faults++;
       end
     end
-    check(control_faults == 0, $sformatf("%0d port-cycles with a control output not low during rst_n, first %s",
-                                         control_faults, first));
-    check(data_faults == 0, $sformatf("%0d port-cycles with tx_data or tx_dwords not low during rst_n",
-                                      data_faults));
+    check(control_faults == 0, $sformatf(
+          "%0d port-cycles with a control output not low during rst_n, first %s",
+          control_faults,
+          first
+          ));
+    check(data_faults == 0, $sformatf(
+          "%0d port-cycles with tx_data or tx_dwords not low during rst_n", data_faults));
   endtask
 
   task watch_fc_valid();
@@ -1276,11 +1384,12 @@ class qps_test_reset_mid_traffic extends qps_directed_test;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       check(rise[p] >= 0 && rise[p] <= 128, $sformatf(
-            "port %0d: fc_valid rose %0d cycles after rst_n was released, at most 128", p, rise[p]));
+            "port %0d: fc_valid rose %0d cycles after rst_n was released, at most 128", p, rise[p]
+            ));
       if (rise[p] > worst) worst = rise[p];
     end
-    note($sformatf("fc_valid rose on every port within %0d cycles of the release (at most 128)",
-                   worst));
+    note($sformatf(
+         "fc_valid rose on every port within %0d cycles of the release (at most 128)", worst));
   endtask
 
   task reset_round(int round, int cycles);
@@ -1299,7 +1408,8 @@ class qps_test_reset_mid_traffic extends qps_directed_test;
     end
     note($sformatf("%0d TLPs still expected when rst_n falls", env.sb.outstanding()));
 
-    // The port models would check fc_adv once more after it drops with fc_valid, so mute that check for the dying link
+    // The port models check fc_adv once more after it drops with fc_valid at the reset,
+    // so mute that check for the link that is going down
     for (int p = 0; p < NUM_PORTS; p++) env.dll[p].rx.reported = 1'b1;
     fork
       env.reset(cycles);
@@ -1316,36 +1426,48 @@ class qps_test_reset_mid_traffic extends qps_directed_test;
     end
 
     // Queue the first TLPs so each goes out in the cycle its link comes up
-    first_items[0] = send(0, new_cfg(1'b0, 1'b0, make_id(0, 0, 0), 0, 4'hf, 0, local_requester,
-                                     8'h80));
+    first_items[0] =
+        send(0, new_cfg(1'b0, 1'b0, make_id(0, 0, 0), 0, 4'hf, 0, local_requester, 8'h80));
     for (int p = 1; p < NUM_PORTS; p++)
-    first_items[p] = send(p, new_mem_read(qps_address_map::host_address(p), 16, device(p), 8'h81));
+      first_items[p] =
+          send(p, new_mem_read(qps_address_map::host_address(p), 16, device(p), 8'h81));
     for (int p = 1; p < NUM_PORTS; p++)
-    void'(send(p, new_mem_write(qps_address_map::host_address(p), 64, device(p))));
+      void'(send(p, new_mem_write(qps_address_map::host_address(p), 64, device(p))));
     watch_fc_valid();
     env.wait_links_up();
     for (int p = 0; p < NUM_PORTS; p++)
-    check(first_items[p].start_cycle == link_up_cycle[p], $sformatf(
-          "port %0d: first TLP started in cycle %0d, link came up in cycle %0d", p,
-          first_items[p].start_cycle, link_up_cycle[p]));
+      check(first_items[p].start_cycle == link_up_cycle[p], $sformatf(
+            "port %0d: first TLP started in cycle %0d, link came up in cycle %0d",
+            p,
+            first_items[p].start_cycle,
+            link_up_cycle[p]
+            ));
     settle();
 
     // The first requests from the drives met cleared enables, so each bridge logged UR
     for (int p = 0; p < NUM_PORTS; p++) begin
       bit [31:0] errors;
       bit [31:0] control;
-      env.cfg.primary_bus = 0;
+      env.cfg.primary_bus  = 0;
       env.cfg.internal_bus = 0;
       if (p != 0) begin
         bit [2:0] status;
         env.cfg.access(1'b1, 1'b0, make_id(0, p - 1, 0), REG_ERR_STS, 4'hf, 0, errors, status);
         env.cfg.access(1'b1, 1'b0, make_id(0, p - 1, 0), REG_DEVICE_CONTROL, 4'hf, 0, control,
                        status);
-        note($sformatf("port %0d (link up in cycle %0d) after the first requests: QPS_ERR_STS %08h, Device Status %04h",
-                       p, link_up_cycle[p], errors, control[31:16]));
+        note($sformatf(
+             "port %0d (link up in cycle %0d) after the first requests: QPS_ERR_STS %08h, Device Status %04h",
+             p,
+             link_up_cycle[p],
+             errors,
+             control[31:16]
+             ));
         check(errors[KIND_UNSUPPORTED] && control[19], $sformatf(
               "port %0d: UR answer in the first cycle after reset left QPS_ERR_STS %08h, Device Status %04h",
-              p, errors, control[31:16]));
+              p,
+              errors,
+              control[31:16]
+              ));
       end
     end
     configure();
@@ -1399,10 +1521,13 @@ class qps_test_peer_to_peer extends qps_directed_test;
 
   task check_read(int port, bit [7:0] tag, bit [2:0] status, bit [15:0] completer, int bytes);
     int key = 256 * port + int'(tag);
-    check(read_status.exists(key), $sformatf("port %0d read tag %02h got no completion", port, tag));
+    bit matched;
+    check(read_status.exists(key), $sformatf("port %0d read tag %02h got no completion", port, tag
+          ));
     if (!read_status.exists(key)) return;
-    check(read_status[key] == status && read_completer[key] == completer && read_bytes[key] == bytes,
-          $sformatf(
+    matched = read_status[key] == status && read_completer[key] == completer &&
+        read_bytes[key] == bytes;
+    check(matched, $sformatf(
           "port %0d read tag %02h: status %0d completer %04h %0d bytes, expected status %0d completer %04h %0d bytes",
           port,
           tag,
@@ -1423,23 +1548,23 @@ class qps_test_peer_to_peer extends qps_directed_test;
 
     // Requests, messages and completions between every pair of drives
     for (int source = 1; source < NUM_PORTS; source++)
-    for (int target = 1; target < NUM_PORTS; target++) begin
-      qps_tlp request;
-      qps_tlp cpl;
-      if (source == target) continue;
-      note($sformatf("port %0d to port %0d", source, target));
-      tags[source][target] = tag;
-      void'(send(source, new_mem_write(peer_write_address(target, source), 64, device(source))));
-      void'(send(source, new_mem_read(address_in(target, 1'b1, 256 * source), 64, device(source),
-                                      tag)));
-      void'(send(source, new_message(MSG_BY_ID, MSG_VENDOR_1, device(source), {
-                 8'(qps_address_map::secondary_bus(target)), 56'h0})));
-      request = new_mem_read(address_in(source, 1'b0, 0), 4, device(target), 8'h50);
-      cpl = new_completion(request, device(source), CPL_SC, 4, 7'h0, 1);
-      cpl.fill_payload(1);
-      void'(send(source, cpl));
-      tag++;
-    end
+      for (int target = 1; target < NUM_PORTS; target++) begin
+        bit [63:0] target_id = {8'(qps_address_map::secondary_bus(target)), 56'h0};
+        bit [63:0] peer_memory = address_in(target, 1'b1, 256 * source);
+        qps_tlp request;
+        qps_tlp cpl;
+        if (source == target) continue;
+        note($sformatf("port %0d to port %0d", source, target));
+        tags[source][target] = tag;
+        void'(send(source, new_mem_write(peer_write_address(target, source), 64, device(source))));
+        void'(send(source, new_mem_read(peer_memory, 64, device(source), tag)));
+        void'(send(source, new_message(MSG_BY_ID, MSG_VENDOR_1, device(source), target_id)));
+        request = new_mem_read(address_in(source, 1'b0, 0), 4, device(target), 8'h50);
+        cpl = new_completion(request, device(source), CPL_SC, 4, 7'h0, 1);
+        cpl.fill_payload(1);
+        void'(send(source, cpl));
+        tag++;
+      end
     settle();
 
     for (int source = 1; source < NUM_PORTS; source++) begin
@@ -1451,11 +1576,11 @@ class qps_test_peer_to_peer extends qps_directed_test;
       check(peer_writes[source] == (PEER_TO_PEER ? NUM_DOWN - 1 : 0), $sformatf(
             "port %0d received %0d peer writes", source, peer_writes[source]));
       read_bridge(source, REG_ERR_STS, value);
-      check(value[KIND_ACCESS] == !PEER_TO_PEER, $sformatf("port %0d ACCESS error status %0d",
-                                                          source, value[KIND_ACCESS]));
+      check(value[KIND_ACCESS] == !PEER_TO_PEER, $sformatf(
+            "port %0d ACCESS error status %0d", source, value[KIND_ACCESS]));
       read_bridge(source, REG_SECONDARY_STATUS, value);
-      check(value[27] == !PEER_TO_PEER, $sformatf("port %0d Signaled Target Abort (secondary) %0d",
-                                                 source, value[27]));
+      check(value[27] == !PEER_TO_PEER, $sformatf(
+            "port %0d Signaled Target Abort (secondary) %0d", source, value[27]));
       read_bridge(source, REG_COMMAND, value);
       note($sformatf("port %0d Status %04h", source, value[31:16]));
     end
@@ -1478,8 +1603,8 @@ class qps_test_peer_to_peer extends qps_directed_test;
     void'(send(1, new_mem_write(peer_write_address(2, 1), 64, device(1))));
     void'(send(1, new_mem_read(address_in(2, 1'b1, 0), 64, device(1), 8'h7f)));
     settle();
-    check(redirected == 1, $sformatf("%0d redirected writes reached port 0, expected 1",
-                                     redirected));
+    check(redirected == 1, $sformatf("%0d redirected writes reached port 0, expected 1", redirected
+          ));
     check_read(1, 8'h7f, CPL_SC, root(), 64);
     write_bridge(1, REG_ACC_CTL, 32'h0);
     settle();
@@ -1556,7 +1681,7 @@ class qps_test_stall_trigger extends qps_directed_test;
     // Two reads fit the drive's credits, fourteen wait in the switch
     note($sformatf("16 reads to port %0d, which returns no credits", stuck));
     for (int i = 0; i < 16; i++)
-    reads[i] = send(0, new_mem_read(address_in(stuck, 1'b0, 64 * i), 4, root(), 8'(8'h80 + i)));
+      reads[i] = send(0, new_mem_read(address_in(stuck, 1'b0, 64 * i), 4, root(), 8'(8'h80 + i)));
     env.wait_sent(reads[15]);
     while (env.dll[stuck].tx.delivered_count < 2 && waited < 2000) begin
       env.wait_cycles(1);
@@ -1566,15 +1691,20 @@ class qps_test_stall_trigger extends qps_directed_test;
     timer_start = (last_accept > reads[2].start_cycle + 1) ? last_accept : reads[2].start_cycle + 1;
     earliest = timer_start + timeout;
     latest = earliest + 32;
-    note($sformatf("stall timer runs from cycle %0d, trigger due between %0d and %0d", timer_start,
-                   earliest, latest));
+    note($sformatf(
+         "stall timer runs from cycle %0d, trigger due between %0d and %0d",
+         timer_start,
+         earliest,
+         latest
+         ));
 
     // Posted writes and the two spare read credits keep serving the other drives
     void'(send(0, new_mem_read(address_in(other(0), 1'b0, 0), 16, root(), 8'h90)));
     void'(send(0, new_mem_read(address_in(other(1), 1'b0, 0), 16, root(), 8'h91)));
     while (qps_report::cycle < earliest - 600) begin
-      void'(send(0, new_mem_write(address_in(other(writes_sent), 1'b0, 64'h5000 + 64'(64 * (writes_sent % 64))),
-                                  64, root())));
+      int offset = 'h5000 + 64 * (writes_sent % 64);
+      bit [63:0] address = address_in(other(writes_sent), 1'b0, offset);
+      void'(send(0, new_mem_write(address, 64, root())));
       writes_sent++;
       env.wait_cycles(40);
     end
@@ -1583,12 +1713,16 @@ class qps_test_stall_trigger extends qps_directed_test;
       env.wait_cycles(1);
       waited++;
     end
-    note($sformatf("%0d of %0d writes and %0d of 2 reads to other drives done during the stall",
-                   writes_seen, writes_sent, other_reads));
+    note($sformatf(
+         "%0d of %0d writes and %0d of 2 reads to other drives done during the stall",
+         writes_seen,
+         writes_sent,
+         other_reads
+         ));
     check(writes_seen == writes_sent && other_reads == 2,
           "traffic to the other drives did not keep flowing while the drive stalled");
-    check(disable_cycle < 0, $sformatf("port %0d was closed at cycle %0d, before the timeout",
-                                       stuck, disable_cycle));
+    check(disable_cycle < 0, $sformatf(
+          "port %0d was closed at cycle %0d, before the timeout", stuck, disable_cycle));
 
     // The model learns of the trigger before it can fire, at its latest allowed cycle
     env.model.set_error(stuck, KIND_STALL);
@@ -1599,8 +1733,12 @@ class qps_test_stall_trigger extends qps_directed_test;
       waited++;
     end
     check(disable_cycle >= earliest - 2 && disable_cycle <= latest + 16 + 2, $sformatf(
-          "link_disable of port %0d rose at cycle %0d, expected between %0d and %0d", stuck,
-          disable_cycle, earliest, latest + 16));
+          "link_disable of port %0d rose at cycle %0d, expected between %0d and %0d",
+          stuck,
+          disable_cycle,
+          earliest,
+          latest + 16
+          ));
     if (disable_cycle >= 0 && disable_cycle < latest) latest = disable_cycle;
 
     // Every waiting read gets one answer within the bound
@@ -1610,19 +1748,27 @@ class qps_test_stall_trigger extends qps_directed_test;
       waited++;
     end
     check(answered == 14, $sformatf("%0d of 14 waiting reads were answered", answered));
+
+    // The trigger cycle is known only within its window, so the figure is a range
     if (answered > 0) begin
       $display(
-          "MEASURED containment answers: last of %0d left %0d cycles after the latest trigger cycle (target at most 256)",
-          answered, last_answer - latest);
+          "MEASURED containment answers: last of %0d left between %0d and %0d cycles after the trigger (target at most 256)",
+          answered, last_answer - latest, last_answer - earliest);
       check(last_answer - latest <= 256, $sformatf(
-            "answers to the waiting reads left %0d cycles after the trigger", last_answer - latest));
+            "answers to the waiting reads left %0d cycles after the latest trigger cycle",
+            last_answer - latest
+            ));
     end
+    note($sformatf(
+         "link_disable rose %0d cycles after the timeout (allowed 32 plus 16)",
+         disable_cycle - earliest
+         ));
     read_expect(stuck, REG_CTN_STS, 32'h0000_013f, 32'h0000_0121, "QPS_CTN_STS");
     read_expect(stuck, REG_ERR_STS, 32'h0000_0080, 32'h0000_0080, "STALL error status");
 
     // Reads flow again, and a read to the closed port is answered
     for (int i = 0; i < 6; i++)
-    void'(send(0, new_mem_read(address_in(other(i), 1'b1, 64 * i), 32, root(), 8'(8'h92 + i))));
+      void'(send(0, new_mem_read(address_in(other(i), 1'b1, 64 * i), 32, root(), 8'(8'h92 + i))));
     void'(send(0, new_mem_read(address_in(stuck, 1'b1, 0), 32, root(), 8'ha0)));
     settle();
     check(other_reads == 8, $sformatf("%0d of 8 reads to the other drives completed", other_reads));
@@ -1649,13 +1795,13 @@ class qps_test_truncated_tlp extends qps_directed_test;
 
   task background(int skip, int count);
     for (int i = 0; i < count; i++)
-    for (int p = 1; p < NUM_PORTS; p++) begin
-      if (p == skip) continue;
-      void'(send(p, new_mem_write(qps_address_map::host_address(32 + 8 * p + i % 8), 256,
-                                  device(p))));
-      void'(send(0, new_mem_write(address_in(p, 1'b0, 256 * i), 128, root())));
-      void'(send(p, new_mem_read(qps_address_map::host_address(p), 64, device(p), 8'(i))));
-    end
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        bit [63:0] host = qps_address_map::host_address(32 + 8 * p + i % 8);
+        if (p == skip) continue;
+        void'(send(p, new_mem_write(host, 256, device(p))));
+        void'(send(0, new_mem_write(address_in(p, 1'b0, 256 * i), 128, root())));
+        void'(send(p, new_mem_read(qps_address_map::host_address(p), 64, device(p), 8'(i))));
+      end
   endtask
 
   virtual task body();
@@ -1675,14 +1821,18 @@ class qps_test_truncated_tlp extends qps_directed_test;
     env.send_item(1, item);
     background(1, 8);
     env.wait_sent(item);
-    for (int i = 0; i < 4; i++)
-    void'(send(1, new_mem_write(qps_address_map::host_address(2) + 64'(512 * i), 512, device(1))));
+    for (int i = 0; i < 4; i++) begin
+      bit [63:0] host = qps_address_map::host_address(2) + 64'(512 * i);
+      void'(send(1, new_mem_write(host, 512, device(1))));
+    end
     void'(send(1, new_mem_read(qps_address_map::host_address(3), 128, device(1), 8'h40)));
     settle();
     check(item.truncated, "the port model did not leave the TLP open past the gap limit");
     check(env.dll[1].link_up, "port 1 went down although its truncation trigger is disabled");
-    note($sformatf("%0d nullified endings at the upstream egress",
-                   env.dll[0].tx.nullified_count - nullified_before));
+    note($sformatf(
+         "%0d nullified endings at the upstream egress",
+         env.dll[0].tx.nullified_count - nullified_before
+         ));
     read_expect(1, REG_REASON_COUNT0 + 4 * REASON_TRUNCATED, 32'hffff_ffff, 1, "TRUNCATED count");
     read_expect(1, REG_ERR_STS, 32'h0000_0001, 32'h0000_0001, "MALFORMED error status");
     read_expect(1, REG_CTN_STS, 32'h0000_0001, 32'h0, "CONTAINED");
@@ -1698,16 +1848,20 @@ class qps_test_truncated_tlp extends qps_directed_test;
     background(2, 8);
     wait_link(2, 1'b0, 4000);
     truncated_at = item.last_beat_cycle + 65;
-    note($sformatf("port 2 went down %0d cycles after the gap limit fired",
-                   qps_report::cycle - truncated_at));
+    note($sformatf(
+         "port 2 went down %0d cycles after the gap limit fired", qps_report::cycle - truncated_at
+         ));
 
     // The upstream egress keeps serving the other drives
     delivered_before = delivered[0];
     background(2, 6);
     settle();
-    check(delivered[0] > delivered_before, "the upstream port delivered nothing after the truncation");
-    note($sformatf("%0d nullified endings at the upstream egress",
-                   env.dll[0].tx.nullified_count - nullified_before));
+    check(delivered[0] > delivered_before,
+          "the upstream port delivered nothing after the truncation");
+    note($sformatf(
+         "%0d nullified endings at the upstream egress",
+         env.dll[0].tx.nullified_count - nullified_before
+         ));
     read_expect(2, REG_REASON_COUNT0 + 4 * REASON_TRUNCATED, 32'hffff_ffff, 1, "TRUNCATED count");
     read_expect(2, REG_CTN_STS, 32'h0000_003f, 32'h0000_0011, "QPS_CTN_STS");
 
@@ -1744,7 +1898,7 @@ class qps_test_no_completion_requester extends qps_directed_test;
     bit [31:0] value;
     for (int i = 0; i < 24; i++) begin
       longint started = qps_report::cycle;
-      read_bridge(i % NUM_PORTS, offsets[i % 6], value);
+      read_bridge(i % NUM_PORTS, offsets[i%6], value);
       if (qps_report::cycle - started > worst_config) worst_config = qps_report::cycle - started;
     end
     config_done = 1'b1;
@@ -1752,6 +1906,7 @@ class qps_test_no_completion_requester extends qps_directed_test;
 
   virtual task body();
     int waited = 0;
+    int waiting;
     configure();
     write_bridge(stuck, REG_STALL_TIMEOUT, 32'h0);
     env.dll[stuck].tx.hold_returns = 1'b1;
@@ -1759,7 +1914,7 @@ class qps_test_no_completion_requester extends qps_directed_test;
     // Reads into its own window are answered with UR, and only two answers get through
     note($sformatf("port %0d sends 24 reads that get UR and accepts two completions", stuck));
     for (int i = 0; i < 24; i++)
-    void'(send(stuck, new_mem_read(address_in(stuck, 1'b0, 64 * i), 16, device(stuck), 8'(i))));
+      void'(send(stuck, new_mem_read(address_in(stuck, 1'b0, 64 * i), 16, device(stuck), 8'(i))));
     env.wait_cycles(600);
 
     // Everyone else is still answered
@@ -1768,28 +1923,36 @@ class qps_test_no_completion_requester extends qps_directed_test;
       config_reads();
     join_none
     for (int i = 0; i < 8; i++) begin
-      void'(send(0, new_mem_read(qps_address_map::memory_limit(1) + 64'h1000 + 64'(64 * i), 8,
-                                 root(), 8'(8'h40 + i))));
+      bit [63:0] hole = qps_address_map::memory_limit(1) + 64'h1001 + 64'(64 * i);
+      bit [63:0] host = qps_address_map::host_address(i);
+      void'(send(0, new_mem_read(hole, 8, root(), 8'(8'h40 + i))));
       for (int p = 1; p < NUM_PORTS; p++) begin
         if (p == stuck) continue;
         void'(send(0, new_mem_read(address_in(p, 1'b0, 64 * i), 32, root(), 8'(8'h50 + i))));
         void'(send(p, new_mem_read(address_in(p, 1'b0, 64 * i), 16, device(p), 8'(8'h60 + i))));
-        void'(send(p, new_mem_read(qps_address_map::host_address(i), 32, device(p),
-                                   8'(8'h70 + i))));
+        void'(send(p, new_mem_read(host, 32, device(p), 8'(8'h70 + i))));
       end
     end
-    while (!(config_done && pending_elsewhere(stuck) == 0) && waited < 10000) begin
+    waiting = pending_elsewhere(stuck);
+    while (!(config_done && waiting == 0) && waited < 10000) begin
       env.wait_cycles(1);
       waited++;
+      waiting = pending_elsewhere(stuck);
     end
-    check(config_done, $sformatf("configuration reads not all answered while port %0d accepts no completions",
-                                 stuck));
-    check(pending_elsewhere(stuck) == 0, $sformatf(
+    check(config_done, $sformatf(
+          "configuration reads not all answered while port %0d accepts no completions", stuck));
+    check(waiting == 0, $sformatf(
           "%0d TLPs for other ports still waiting while port %0d accepts no completions",
-          pending_elsewhere(stuck), stuck));
-    note($sformatf("worst configuration read took %0d cycles; port %0d took %0d TLPs, %0d reads wait in its model",
-                   worst_config, stuck, env.dll[stuck].tx.delivered_count,
-                   env.dll[stuck].rx.pending.size()));
+          waiting,
+          stuck
+          ));
+    note($sformatf(
+         "worst configuration read took %0d cycles; port %0d took %0d TLPs, %0d reads wait in its model",
+         worst_config,
+         stuck,
+         env.dll[stuck].tx.delivered_count,
+         env.dll[stuck].rx.pending.size()
+         ));
 
     // The drive takes its completions again
     note($sformatf("port %0d returns credits again", stuck));
@@ -1800,8 +1963,10 @@ endclass
 
 class qps_directed_registry;
   static function qps_test create(string name);
+    // The throughput figures are stated for the storage build only
+    if (BUILD_NAME != "storage" && name inside {"throughput", "throughput_pool_drained", "slow_drive"})
+      return null;
     case (name)
-`ifndef QPS_BUILD_ACCEL
       "throughput": begin
         qps_test_throughput selected = new("throughput");
         return selected;
@@ -1814,7 +1979,6 @@ class qps_directed_registry;
         qps_test_slow_drive selected = new();
         return selected;
       end
-`endif
       "latency": begin
         qps_test_latency selected = new();
         return selected;

@@ -71,6 +71,9 @@ class qps_endpoint;
         int to_boundary = (64 - int'(dword_address[5:0])) / 4;
         if (to_boundary < chunk) chunk = to_boundary;
       end
+
+      // Completions carry at most 512 bytes and split at a 64-byte boundary
+      if (chunk > 128) chunk = (512 - int'(dword_address[5:0])) / 4;
       cpl = new_completion(request, own_id, CPL_SC, remaining,
                            7'(dword_address + (first ? first_offset : 0)), chunk);
       for (int i = 0; i < 4 * chunk; i++) cpl.payload.push_back(read_byte(dword_address + i));

@@ -116,6 +116,7 @@ class qps_model extends qps_commit_hook;
   bit fc_valid[NUM_PORTS];
   bit contained[NUM_PORTS];
   bit releasing[NUM_PORTS];
+  bit close_reported[NUM_PORTS];
   longint trigger_cycle[NUM_PORTS];
   longint close_cycle[NUM_PORTS];
   bit steady[NUM_PORTS];
@@ -824,7 +825,8 @@ class qps_model extends qps_commit_hook;
     end
 
     // Contained in flight
-    if (port != 0 && trigger_cycle[port] >= 0 && rx.start_cycle <= trigger_cycle[port]) begin
+    if (port != 0 && trigger_cycle[port] >= 0 && rx.start_cycle <= trigger_cycle[port] &&
+        rx.end_cycle >= trigger_cycle[port]) begin
       finish_drop(item, port, REASON_CONTAINED, -1, tlp);
       return;
     end
@@ -1026,6 +1028,7 @@ class qps_model extends qps_commit_hook;
     regs[port].set(REG_CTN_STS, 1 + which, 1, 1);
     if (contained[port]) return;
     contained[port] = 1'b1;
+    close_reported[port] = 1'b0;
     trigger_cycle[port] = cycle;
     regs[port].set(REG_CTN_STS, 0, 1, 1);
     port_wires[port] = 4'h0;
@@ -1115,6 +1118,13 @@ class qps_model extends qps_commit_hook;
     end
     regs[port].set(REG_SLOT_CONTROL, 24, 1, 1);
     if (up) begin
+      // The release write can reopen the port before its completion leaves
+      if (contained[port] && releasing[port]) begin
+        contained[port] = 1'b0;
+        trigger_cycle[port] = -1;
+        regs[port].set(REG_CTN_STS, 0, 6, 0);
+        qps_report::info($sformatf("model: port %0d reopened", port));
+      end
       link_up[port] = 1'b1;
       steady[port]  = 1'b1;
       regs[port].set(REG_CTN_STS, 8, 1, 0);
@@ -1175,13 +1185,16 @@ class qps_model extends qps_commit_hook;
         // A contained port sends nothing and holds its link off from T + 16
         if (contained[p] && !releasing[p] && trigger_cycle[p] >= 0 &&
             qps_report::cycle > trigger_cycle[p] + 18) begin
-          if (env.dll[p].tx.accepted_now)
+          if (env.dll[p].tx.accepted_now && !close_reported[p]) begin
+            close_reported[p] = 1'b1;
             qps_report::error($sformatf(
                               "port %0d: transmit beat accepted %0d cycles after containment",
                               p,
                               qps_report::cycle - trigger_cycle[p]
                               ));
-          if (!disable_now || valid_now)
+          end
+          if ((!disable_now || valid_now) && !close_reported[p]) begin
+            close_reported[p] = 1'b1;
             qps_report::error($sformatf(
                               "port %0d: link_disable %0d fc_valid %0d %0d cycles after containment",
                               p,
@@ -1189,6 +1202,7 @@ class qps_model extends qps_commit_hook;
                               valid_now,
                               qps_report::cycle - trigger_cycle[p]
                               ));
+          end
         end
         if (!valid_now || disable_now || reset_now || regs[p].get(
                 REG_LINK_CONTROL, 4, 1

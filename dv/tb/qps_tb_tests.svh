@@ -78,10 +78,11 @@ class qps_traffic;
     return next_tag[port];
   endfunction
 
-  // A byte range that stays inside one 4 KB page
+  // A byte range inside one 4 KB page whose dwords fit in the largest payload
   function void pick_range(output int offset, output int length);
-    length = $urandom_range(profile.max_bytes, 1);
-    offset = $urandom_range(4096 - length, 0);
+    offset = $urandom_range(4095, 0);
+    length = $urandom_range(profile.max_bytes - offset % 4, 1);
+    if (offset + length > 4096) length = 4096 - offset;
   endfunction
 
   // Address a request from this port is meant to reach
@@ -230,10 +231,12 @@ class qps_test_random extends qps_test;
         target = $urandom_range(NUM_DOWN, 1);
         if (target == port) target = 0;
       end else target = 0;
+      if (!env.dll[port].link_up) continue;
       void'(env.send(port, traffic.request(port, target), profile.gap_percent));
 
       // Keep the queues short so the test is not one long burst
-      while (env.dll[port].rx.pending.size() > 8) env.wait_cycles(4);
+      for (int waited = 0; env.dll[port].rx.pending.size() > 8 && waited < 5000; waited++)
+      env.wait_cycles(4);
       if (count % 100 == 99) qps_report::info($sformatf("%s: %0d TLPs sent", name, count + 1));
     end
   endtask
