@@ -5,7 +5,7 @@ cd "$(dirname "$0")/.."
 jobs=${JOBS:-$(nproc)}
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique -j 2)
 logs=build/logs
-mkdir -p "$logs"
+mkdir -p "$logs" build/unit
 rm -f "$logs"/*.rc
 
 # Build one testbench: name, top module, object folder, then Verilator arguments
