@@ -8,6 +8,7 @@ module qps_config
     parameter type gen_req_t = qps_gen_req_t,
     parameter type reg_req_t = qps_reg_req_t,
     parameter type msg_req_t = qps_msg_req_t,
+    parameter type intx_evt_t = qps_intx_evt_t,
     localparam int unsigned NPORTS = qps_num_ports(CFG),
     localparam int unsigned STATUS_EVENTS = 10
 ) (
@@ -44,10 +45,7 @@ module qps_config
     input logic [NPORTS-1:0][STATUS_EVENTS-1:0] status_event,
 
     // Assert_INTx or Deassert_INTx of a downstream port at the head of the upstream posted path
-    input logic                  intx_valid,
-    input logic [QPS_PORT_W-1:0] intx_port,
-    input logic [           1:0] intx_wire,
-    input logic                  intx_assert,
+    input intx_evt_t intx_evt,
 
     // CONTAINED of each downstream port
     input logic [NPORTS-1:0] contained,
@@ -262,15 +260,13 @@ module qps_config
   // Interrupt messages
   qps_config_interrupt #(
       .CFG(CFG),
-      .msg_req_t(msg_req_t)
+      .msg_req_t(msg_req_t),
+      .intx_evt_t(intx_evt_t)
   ) u_interrupt (
       .clk(clk),
       .rst_n(rst_n),
       .clear(hot_reset),
-      .intx_valid(intx_valid),
-      .intx_port(intx_port),
-      .intx_wire(intx_wire),
-      .intx_assert(intx_assert),
+      .intx_evt(intx_evt),
       .port_open(port_open),
       .own_interrupt(own_interrupt),
       .msi_event(msi_event),

@@ -5,6 +5,7 @@ module qps_config_interrupt
 #(
     parameter qps_cfg_t CFG = QPS_CFG_STORAGE,
     parameter type msg_req_t = qps_msg_req_t,
+    parameter type intx_evt_t = qps_intx_evt_t,
     localparam int unsigned NPORTS = qps_num_ports(CFG)
 ) (
     input logic clk,
@@ -12,11 +13,8 @@ module qps_config_interrupt
     input logic clear,
 
     // INTx messages at the head of the upstream posted path
-    input logic                  intx_valid,
-    input logic [QPS_PORT_W-1:0] intx_port,
-    input logic [           1:0] intx_wire,
-    input logic                  intx_assert,
-    input logic [    NPORTS-1:0] port_open,
+    input intx_evt_t         intx_evt,
+    input logic [NPORTS-1:0] port_open,
 
     // Interrupts of the bridges
     input logic [NPORTS-1:0] own_interrupt,
@@ -48,7 +46,8 @@ module qps_config_interrupt
     end else begin
       for (int unsigned k = 0; k < NPORTS; k++) begin
         if (clear || k == 0 || !port_open[k]) port_wires[k] <= '0;
-        else if (intx_valid && 32'(intx_port) == k) port_wires[k][intx_wire] <= intx_assert;
+        else if (intx_evt.valid && 32'(intx_evt.port) == k)
+          port_wires[k][intx_evt.intx] <= intx_evt.level;
       end
     end
   end

@@ -16,6 +16,7 @@ module qps_egress
     parameter type line_rd_rsp_t = qps_line_rd_rsp_t,
     parameter type gen_req_t = qps_gen_req_t,
     parameter type log_rec_t = qps_log_rec_t,
+    parameter type intx_evt_t = qps_intx_evt_t,
     localparam int unsigned WIDTH = qps_port_width(CFG, PORT),
     localparam int unsigned NPORTS = qps_num_ports(CFG),
     localparam int unsigned NSRC = NPORTS + 1
@@ -68,6 +69,9 @@ module qps_egress
     output gen_req_t gen_req,
     input  logic     gen_req_ready,
     output log_rec_t log_rec,
+
+    // INTx messages consumed at the head of the posted path (upstream port only)
+    output intx_evt_t intx_evt,
 
     // Closed by containment, so requests get CPL_CA answers; tie to 0 for UR
     input logic port_contained
@@ -292,6 +296,9 @@ module qps_egress
       .accept_nullify(accept_nullify),
       .accept_ctx(accept_ctx)
   );
+
+  // INTx consumption is not built yet
+  assign intx_evt = '0;
 
   // Stall timer: open, something queued and no beat accepted
   logic [STALL_W-1:0] stall_count;

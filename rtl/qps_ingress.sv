@@ -487,6 +487,7 @@ module qps_ingress
     push_token.relaxed = qps_hdr_ro(info5.hdr);
     push_token.id_based = qps_hdr_ido(info5.hdr);
     push_token.shared = (route_mask & (route_mask - 1'b1)) != '0;
+    push_token.intx = route_rsp.intx;
     push_token.id_hash = qps_id_hash(qps_hdr_dw1_id(info5.hdr));
   end
 

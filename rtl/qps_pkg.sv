@@ -183,6 +183,7 @@ package qps_pkg;
     logic [QPS_MAX_PORTS-1:0] egress_mask;
     logic                     broadcast;
     logic                     convert_type0;
+    logic                     intx;
     logic [QPS_PORT_W-1:0]    bridge;
     qps_reason_e              reason;
   } qps_route_rsp_t;
@@ -222,6 +223,7 @@ package qps_pkg;
     logic                     id_based;
     logic                     passes_posted;
     logic                     shared;
+    logic                     intx;
     logic [QPS_ID_HASH_W-1:0] id_hash;
   } qps_token_t;
 
@@ -347,6 +349,14 @@ package qps_pkg;
     logic [63:0]           address;
     logic [31:0]           data;
   } qps_msg_req_t;
+
+  // INTx wire change taken from an Assert_INTx or Deassert_INTx message
+  typedef struct packed {
+    logic                  valid;
+    logic [QPS_PORT_W-1:0] port;
+    logic [1:0]            intx;
+    logic                  level;
+  } qps_intx_evt_t;
 
   // Local configuration access
   typedef struct packed {

@@ -404,7 +404,10 @@ module qps_route
     // Local messages
     if (local_msg) begin
       if (candidate_q.msg_vendor_0) unsupported = 1'b1;
-      else if (candidate_q.msg_intx && !FROM_UP) target = UP_PORT;
+      else if (candidate_q.msg_intx && !FROM_UP) begin
+        target = UP_PORT;
+        rsp_next.intx = 1'b1;
+      end
       else rsp_next.target = QPS_TGT_CONSUME;
     end
 

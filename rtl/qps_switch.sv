@@ -148,10 +148,7 @@ module qps_switch
   logic              [      NPORTS-1:0]      poison_drop;
   logic                                      switch_reset;
   logic                                      rst_n_datapath;
-  logic                                      intx_valid;
-  logic              [  QPS_PORT_W-1:0]      intx_port;
-  logic              [             1:0]      intx_wire;
-  logic                                      intx_assert;
+  qps_intx_evt_t                             intx_evt          [NPORTS];
 
   // Reset synchronizer
   qps_reset_sync u_reset_sync (
@@ -235,12 +232,6 @@ module qps_switch
       end
     end
   end
-
-  // INTx messages consumed at the upstream egress are not wired yet
-  assign intx_valid = 1'b0;
-  assign intx_port = '0;
-  assign intx_wire = '0;
-  assign intx_assert = 1'b0;
 
   // Map the upstream port to index 0; every output is low while rst_n is asserted
   assign rx_valid[0] = up_rx_valid;
@@ -402,6 +393,7 @@ module qps_switch
         .gen_req(egress_gen[p]),
         .gen_req_ready(egress_gen_ready[p]),
         .log_rec(egress_log[p]),
+        .intx_evt(intx_evt[p]),
         .port_contained(contain_drop[p])
     );
 
@@ -482,10 +474,7 @@ module qps_switch
       .msg_req_ready(config_msg_ready),
       .bridge_bus(bridge_bus),
       .status_event(status_event),
-      .intx_valid(intx_valid),
-      .intx_port(intx_port),
-      .intx_wire(intx_wire),
-      .intx_assert(intx_assert),
+      .intx_evt(intx_evt[0]),
       .contained(contain_drop),
       .report_enable(report_enable),
       .buffer_allocated(allocated)

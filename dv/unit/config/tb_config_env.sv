@@ -56,10 +56,7 @@ module qps_tb_config_env
   logic [NPORTS-1:0][4:0] report_enable;
   logic [NPORTS-1:0][7:0] bridge_bus;
   logic [NPORTS-1:0][9:0] status_event;
-  logic intx_valid;
-  logic [QPS_PORT_W-1:0] intx_port;
-  logic [1:0] intx_wire;
-  logic intx_assert;
+  qps_intx_evt_t intx_evt;
   logic [NPORTS-1:0] contained;
 
   qps_config #(
@@ -83,10 +80,7 @@ module qps_tb_config_env
       .msg_req_ready(msg_req_ready),
       .bridge_bus(bridge_bus),
       .status_event(status_event),
-      .intx_valid(intx_valid),
-      .intx_port(intx_port),
-      .intx_wire(intx_wire),
-      .intx_assert(intx_assert),
+      .intx_evt(intx_evt),
       .contained(contained),
       .report_enable(report_enable),
       .buffer_allocated(buffer_allocated)
@@ -492,10 +486,10 @@ module qps_tb_config_env
     link_up = '0;
     port_open = '0;
     status_event = '0;
-    intx_valid = 1'b0;
-    intx_port = '0;
-    intx_wire = '0;
-    intx_assert = 1'b0;
+    intx_evt.valid = 1'b0;
+    intx_evt.port = '0;
+    intx_evt.intx = '0;
+    intx_evt.level = 1'b0;
     contained = '0;
     reset_messages();
     for (int b = 0; b < NPORTS; b++) begin
@@ -527,7 +521,7 @@ module qps_tb_config_env
       bit accepted;
       cycle++;
       status_event = '0;
-      intx_valid = 1'b0;
+      intx_evt.valid = 1'b0;
       watchdog = (outstanding.size() == 0) ? 0 : watchdog + 1;
       if (watchdog > 2000) begin
         $display("FAIL %s: no completion for 2000 cycles", NAME);
@@ -702,14 +696,14 @@ module qps_tb_config_env
         for (int k = 0; k < NPORTS; k++) port_open[k] = $urandom_range(0, 6) != 0;
       end
       if ($urandom_range(0, 7) == 0) begin
-        intx_valid  = 1'b1;
-        intx_port   = QPS_PORT_W'($urandom_range(1, NPORTS - 1));
-        intx_wire   = 2'($urandom);
-        intx_assert = 1'($urandom);
+        intx_evt.valid  = 1'b1;
+        intx_evt.port   = QPS_PORT_W'($urandom_range(1, NPORTS - 1));
+        intx_evt.intx   = 2'($urandom);
+        intx_evt.level = 1'($urandom);
       end
       for (int k = 1; k < NPORTS; k++) begin
         if (!port_open[k]) wires_model[k] = '0;
-        else if (intx_valid && int'(intx_port) == k) wires_model[k][intx_wire] = intx_assert;
+        else if (intx_evt.valid && int'(intx_evt.port) == k) wires_model[k][intx_evt.intx] = intx_evt.level;
       end
 
       // Every wire change has been sent once the inputs are quiet

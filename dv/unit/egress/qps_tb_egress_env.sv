@@ -61,6 +61,7 @@ module qps_tb_egress_env
   qps_gen_req_t                         gen_req;
   logic                                 gen_req_ready;
   qps_log_rec_t                         log_rec;
+  qps_intx_evt_t                        intx_evt;
   logic                                 port_contained;
 
   qps_egress #(
@@ -101,6 +102,7 @@ module qps_tb_egress_env
       .gen_req(gen_req),
       .gen_req_ready(gen_req_ready),
       .log_rec(log_rec),
+      .intx_evt(intx_evt),
       .port_contained(port_contained)
   );
 
