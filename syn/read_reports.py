@@ -5,7 +5,7 @@ import re
 import sys
 from pathlib import Path
 
-SECTIONS = ("design", "slack", "reset", "units", "loops", "end")
+SECTIONS = ("design", "flops", "slack", "reset", "reset_endpoints", "units", "loops", "end")
 LOOPS = ("scheduler", "bank_allocation", "free_bitmap")
 
 
@@ -50,6 +50,23 @@ def yosys_stat(path):
     return int(cells[-1]), float(area[-1])
 
 
+def unit_counts(lines, path, section):
+    counts = {}
+    total = None
+    for line in lines:
+        unit = re.fullmatch(r"unit (\S+) (\d+)", line.strip())
+        whole = re.fullmatch(r"total (\d+)", line.strip())
+        if unit:
+            counts[unit.group(1)] = int(unit.group(2))
+        elif whole:
+            total = int(whole.group(1))
+        else:
+            fail(f"unparsed line in section '{section}' of {path}: {line}")
+    if total is None or total != sum(counts.values()):
+        fail(f"total of section '{section}' of {path} is missing or does not add up")
+    return counts, total
+
+
 def main():
     if len(sys.argv) != 3:
         print("usage: read_reports.py BUILD REPORTS_DIR")
@@ -75,6 +92,9 @@ def main():
             fail(f"'{key}' missing from the slack section of {timing_file}")
     if not sections["reset"]:
         fail(f"reset section of {timing_file} is empty")
+    flops, flop_total = unit_counts(sections["flops"], timing_file, "flops")
+    reset_ends, reset_total = unit_counts(sections["reset_endpoints"], timing_file,
+                                          "reset_endpoints")
 
     loops = {}
     lines = sections["loops"]
@@ -93,6 +113,12 @@ def main():
           f"{int(slack['setup_violations'])} endpoints failing")
     print(f"  from reset synchronizers {slack['reset_setup_slack_ps']:.1f} ps")
     print(f"       {sections['reset'][0].strip()}")
+    print(f"  reset reaches          {reset_total} data pins or enables")
+    for unit, count in sorted(reset_ends.items(), key=lambda item: -item[1]):
+        print(f"       {count:7d}  {unit}")
+    print(f"  flip-flop bits         {flop_total}")
+    for unit, count in sorted(flops.items(), key=lambda item: -item[1]):
+        print(f"       {count:7d}  {unit}")
     print(f"  data paths             {slack['data_setup_slack_ps']:.1f} ps, "
           f"{int(slack['data_setup_violations'])} endpoints failing")
     print(f"  worst hold slack (BC)  {slack['worst_hold_slack_bc_ps']:.1f} ps")

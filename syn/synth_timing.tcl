@@ -96,6 +96,20 @@ puts $out [format "cells %d" $cells]
 puts $out [format "macros %d" $macros]
 puts $out [format "macro_area_um2 %.1f" $macro_area]
 
+# Count flip-flop bits per unit; every register cell holds one bit
+set flop_bits [dict create]
+foreach register [all_registers -cells] {
+  set unit [unit_of [get_full_name $register]]
+  dict incr flop_bits $unit
+}
+section $out "flops"
+set flop_total 0
+foreach unit [lsort [dict keys $flop_bits]] {
+  puts $out "unit $unit [dict get $flop_bits $unit]"
+  incr flop_total [dict get $flop_bits $unit]
+}
+puts $out "total $flop_total"
+
 # Worst slacks of every path
 puts "timing: worst slacks at the $corner corner"
 set corner_scene [sta::find_scene $corner]
@@ -115,6 +129,7 @@ foreach register [all_registers] {
 }
 set reset_line "none"
 set reset_slack 0.0
+set reset_endpoints [dict create]
 if { [llength $reset_starts] > 0 } {
   set reset_path [lindex [find_timing_paths -path_delay max -corner $corner \
     -from $reset_starts -group_path_count 1 -sort_by_slack] 0]
@@ -125,6 +140,15 @@ if { [llength $reset_starts] > 0 } {
   unset -nocomplain reset_path
   report_checks -path_delay max -corner $corner -from $reset_starts \
     -fields {fanout cap slew} -digits 1 > $detail_file
+
+  # Count the data pins and flop enables that a reset synchronizer reaches,
+  # per unit, because only control state may depend on the reset
+  set reset_ends [find_timing_paths -path_delay max -corner $corner -from $reset_starts \
+    -group_path_count $path_limit -endpoint_path_count 1]
+  foreach path_end $reset_ends {
+    dict incr reset_endpoints [unit_of [get_full_name [get_property $path_end endpoint]]]
+  }
+  unset reset_ends
 
   # Leave the reset synchronizers out of the unit and loop sweeps below. Their
   # outputs drive one net to every reset pin, which only placement buffers,
@@ -146,6 +170,14 @@ puts $out "worst_hold_slack_bc_ps $worst_hold"
 
 section $out "reset"
 puts $out $reset_line
+
+section $out "reset_endpoints"
+set reset_total 0
+foreach unit [lsort [dict keys $reset_endpoints]] {
+  puts $out "unit $unit [dict get $reset_endpoints $unit]"
+  incr reset_total [dict get $reset_endpoints $unit]
+}
+puts $out "total $reset_total"
 
 # Worst path of every endpoint, kept as text and pins because a later
 # report_checks frees the path objects
