@@ -1,0 +1,87 @@
+#!/usr/bin/env bash
+# Formal proofs with SymbiYosys
+set -uo pipefail
+cd "$(dirname "$0")/.."
+export TMPDIR=/tmp
+out=build/formal
+limit=${FORMAL_TIME_LIMIT:-120}
+jobs=${FORMAL_JOBS:-2}
+
+# Proofs: sby file, task, expected result, property filter
+proofs=(
+  "formal/order_queue.sby port_posted_request prove g_path\[0\]|g_answer\[0\]"
+  "formal/order_queue.sby port_posted_completion prove g_path\[0\]|g_answer\[0\]"
+  "formal/order_queue.sby generator_path prove g_path\[2\]"
+  "formal/order_queue.sby port_path_bmc 8 g_path\[0\]|g_answer\[0\]"
+  "formal/buffer_bank.sby rows8 prove u_props"
+)
+
+for tool in sby yosys yosys-smtbmc yices-smt2 python3; do
+  command -v "$tool" >/dev/null || { echo "formal: $tool is missing"; exit 1; }
+done
+mkdir -p "$out"
+
+# Run one proof with a time limit
+run_proof() {
+  local file=$1 task=$2 out=build/formal
+  local name
+  name=$(basename "$file" .sby)_$task
+  echo "formal: start $name"
+  rm -rf "$out/$name"
+  timeout "$limit" sby -f "$file" -d "$out/$name" "$task" >"$out/$name.log" 2>&1
+  echo $? >"$out/$name.rc"
+  echo "formal: end $name"
+}
+export -f run_proof
+export limit
+printf '%s\n' "${proofs[@]}" | awk '{print $1, $2}' | xargs -P "$jobs" -L 1 bash -c 'run_proof "$@"' _
+
+# Report one line per property
+failed=0
+for proof in "${proofs[@]}"; do
+  read -r file task expected filter <<<"$proof"
+  name=$(basename "$file" .sby)_$task
+  rc=$(cat "$out/$name.rc" 2>/dev/null || echo none)
+  python3 - "$out/$name/status.sqlite" "$name" "$expected" "$filter" "$rc" <<'EOF' || failed=1
+import os
+import re
+import sqlite3
+import sys
+
+database, name, expected, pattern, rc = sys.argv[1:6]
+if not os.path.exists(database):
+    print(f"{name}: FAILED, no status (exit {rc})")
+    sys.exit(1)
+rows = sqlite3.connect(database).execute(
+    "select p.hdlname, s.status from task_property p "
+    "left join task_property_status s on s.task_property = p.id where p.kind = 'ASSERT'")
+status = {}
+for prop, state in rows:
+    if state or prop not in status:
+        status[prop] = state
+selected = {p: s for p, s in status.items() if re.search(pattern, p)}
+if not selected:
+    print(f"{name}: FAILED, no property matches {pattern}")
+    sys.exit(1)
+bad = 0
+for prop in sorted(selected):
+    state = selected[prop]
+    label = prop.split('.', 1)[-1].lstrip('\\')
+    if state == 'PASS' and rc == '0':
+        result = 'proved' if expected == 'prove' else f'bounded depth {expected}'
+    elif state == 'FAIL':
+        result = 'FAILED'
+        bad += 1
+    else:
+        result = 'undecided' if rc != '124' else 'undecided (time limit)'
+        bad += 1
+    print(f"{name}: {label}: {result}")
+sys.exit(1 if bad else 0)
+EOF
+done
+
+if [ "$failed" -ne 0 ]; then
+  echo "formal: FAILED"
+  exit 1
+fi
+echo "formal: every property proved"
