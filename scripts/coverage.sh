@@ -1,0 +1,208 @@
+#!/usr/bin/env bash
+# Line, branch and cover-point coverage of the top-level tests
+set -uo pipefail
+cd "$(dirname "$0")/.."
+export TMPDIR=/tmp
+export OBJCACHE=${OBJCACHE:-ccache}
+command -v ccache >/dev/null || unset OBJCACHE
+jobs=${JOBS:-$(nproc)}
+build_jobs=${BUILD_JOBS:-3}
+out=build/coverage
+threshold=90
+vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique
+  --x-initial unique --coverage-line --coverage-user -j "$build_jobs")
+
+for tool in verilator verilator_coverage python3; do
+  command -v "$tool" >/dev/null || { echo "coverage: $tool is missing"; exit 1; }
+done
+mkdir -p "$out/dat" "$out/logs"
+rm -f "$out"/dat/*.dat "$out"/logs/*
+
+# Build both tops with coverage
+for build in storage accel; do
+  (
+    echo "coverage: build $build"
+    verilator "${vflags[@]}" -D"QPS_BUILD_${build^^}" -f "rtl/qps_${build}.f" \
+      -f dv/tb/tb.f --top-module qps_tb_top -Mdir "$out/tb_$build" \
+      >"$out/logs/build_$build.log" 2>&1
+    echo $? >"$out/logs/build_$build.rc"
+  ) &
+done
+wait
+for build in storage accel; do
+  if [ "$(cat "$out/logs/build_$build.rc")" -ne 0 ]; then
+    echo "coverage: FAILED build of $build (log: $out/logs/build_$build.log)"
+    tail -5 "$out/logs/build_$build.log"
+    exit 1
+  fi
+done
+
+# List the runs of the test list
+runs=()
+while read -r test_build test seeds; do
+  for build in storage accel; do
+    [ "$test_build" = "$build" ] || [ "$test_build" = "both" ] || continue
+    for seed in $seeds; do
+      runs+=("${build}_${test}_$seed $build $test $seed")
+    done
+  done
+done < <(grep -v '^#' dv/tests.txt | awk 'NF')
+
+# Run each test into its own coverage file
+run_one() {
+  local name=$1 build=$2 test=$3 seed=$4 out=build/coverage
+  echo "coverage: run $name"
+  timeout 900 "$out/tb_$build/Vqps_tb_top" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 +verilator+coverage+file+"$out/dat/$name.dat" >"$out/logs/$name.log" 2>&1
+  echo $? >"$out/logs/$name.rc"
+}
+export -f run_one
+printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+
+# A run without a coverage file leaves the figures incomplete
+missing=0
+for run in "${runs[@]}"; do
+  name=${run%% *}
+  rc=$(cat "$out/logs/$name.rc" 2>/dev/null || echo none)
+  if [ ! -s "$out/dat/$name.dat" ]; then
+    echo "coverage: FAILED $name wrote no coverage file (exit $rc)"
+    missing=$((missing + 1))
+  elif [ "$rc" != 0 ]; then
+    echo "coverage: $name exited with $rc, its coverage is counted"
+  fi
+done
+[ "$missing" -eq 0 ] || exit 1
+
+# Merge and report
+verilator_coverage --write "$out/merged.dat" "$out"/dat/*.dat >"$out/logs/merge.log" 2>&1 || {
+  echo "coverage: FAILED merge (log: $out/logs/merge.log)"
+  exit 1
+}
+python3 - "$out/merged.dat" dv/coverage_exclusions.txt "$threshold" <<'EOF'
+import re
+import sys
+from collections import defaultdict
+
+merged, exclusions_file, threshold = sys.argv[1], sys.argv[2], float(sys.argv[3])
+
+# Read the exclusions: file, first line, last line, reason
+exclusions = []
+for number, text in enumerate(open(exclusions_file), 1):
+    text = text.strip()
+    if not text or text.startswith('#'):
+        continue
+    match = re.match(r'(\S+):(\d+)-(\d+)\s+(\S.*)$', text)
+    if not match:
+        sys.exit(f'coverage: FAILED unparsed exclusion line {number}: {text}')
+    exclusions.append((match.group(1), int(match.group(2)), int(match.group(3))))
+
+def excluded(path, line):
+    return any(path == f and first <= line <= last for f, first, last in exclusions)
+
+# Read the merged coverage points
+points = []
+for text in open(merged, encoding='latin-1'):
+    if not text.startswith('C '):
+        continue
+    match = re.match(r"C '(.*)' (\d+)\s*$", text)
+    if not match:
+        sys.exit(f'coverage: FAILED unparsed coverage line: {text[:80]}')
+    fields = dict(item.split('\x02', 1) for item in match.group(1).split('\x01') if '\x02' in item)
+    points.append((fields, int(match.group(2))))
+if not points:
+    sys.exit('coverage: FAILED no coverage points in the merged file')
+
+# Sort RTL points into lines and branches, and collect cover points
+lines = defaultdict(dict)
+branches = defaultdict(lambda: [0, 0])
+covers = []
+skipped = 0
+for fields, count in points:
+    path = fields.get('f', '')
+    page = fields.get('page', '')
+    if page.startswith('v_user'):
+        covers.append((fields.get('h', '') + ' ' + fields.get('o', ''), path, fields.get('l', ''), count))
+        continue
+    if not path.startswith('rtl/') or not page.startswith(('v_line', 'v_branch')):
+        continue
+    first = int(fields.get('l', '0'))
+    span = fields.get('S', str(first))
+    linenos = set()
+    for part in span.split(','):
+        low, _, high = part.partition('-')
+        linenos.update(range(int(low), int(high or low) + 1))
+    if excluded(path, first):
+        skipped += 1
+        continue
+    if page.startswith('v_branch'):
+        branches[path][1] += 1
+        branches[path][0] += count > 0
+    for line in linenos:
+        if not excluded(path, line):
+            lines[path][line] = lines[path].get(line, 0) + count
+
+def unit_of(path):
+    name = path.split('/')[-1][:-3]
+    for unit in ('ingress', 'route', 'buffer', 'order_queue', 'egress', 'tlp_gen', 'config',
+                 'contain', 'switch'):
+        if name.startswith('qps_' + unit):
+            return unit
+    return 'common'
+
+per_unit = defaultdict(lambda: [0, 0, 0, 0])
+for path in sorted(set(lines) | set(branches)):
+    unit = per_unit[unit_of(path)]
+    unit[0] += sum(1 for count in lines[path].values() if count > 0)
+    unit[1] += len(lines[path])
+    unit[2] += branches[path][0]
+    unit[3] += branches[path][1]
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+print(f"coverage: {len(exclusions)} exclusion ranges, {skipped} points excluded")
+print(f"{'unit':<12} {'lines':>15} {'line %':>7} {'branches':>13} {'branch %':>8}")
+total = [0, 0, 0, 0]
+for name in sorted(per_unit):
+    unit = per_unit[name]
+    total = [a + b for a, b in zip(total, unit)]
+    print(f"{name:<12} {unit[0]:>7}/{unit[1]:<7} {percent(unit[0], unit[1]):>6.1f}% "
+          f"{unit[2]:>6}/{unit[3]:<6} {percent(unit[2], unit[3]):>7.1f}%")
+line_pct = percent(total[0], total[1])
+branch_pct = percent(total[2], total[3])
+print(f"{'total':<12} {total[0]:>7}/{total[1]:<7} {line_pct:>6.1f}% "
+      f"{total[2]:>6}/{total[3]:<6} {branch_pct:>7.1f}%")
+
+# List unhit line ranges per file
+with open('build/coverage/uncovered.txt', 'w') as report:
+    for path in sorted(lines):
+        missed = sorted(line for line, count in lines[path].items() if count == 0)
+        ranges = []
+        for line in missed:
+            if ranges and line <= ranges[-1][1] + 1:
+                ranges[-1][1] = line
+            else:
+                ranges.append([line, line])
+        for low, high in ranges:
+            report.write(f"{path}:{low}-{high}\n")
+print("coverage: unhit line ranges in build/coverage/uncovered.txt")
+
+print(f"coverage: {len(covers)} cover points")
+for name, path, line, count in sorted(covers):
+    print(f"cover {count:>8}  {name.strip()}  ({path}:{line})")
+unhit = sum(1 for cover in covers if cover[3] == 0)
+
+failed = False
+if line_pct < threshold or branch_pct < threshold:
+    print(f"coverage: target missed, lines {line_pct:.1f}% and branches {branch_pct:.1f}% "
+          f"against {threshold:.0f}%")
+    failed = True
+if not covers:
+    print("coverage: target missed, no cover points were found")
+    failed = True
+if unhit:
+    print(f"coverage: target missed, {unhit} cover points never hit")
+    failed = True
+print(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
+sys.exit(1 if failed else 0)
+EOF
