@@ -5,7 +5,7 @@ export TMPDIR := /tmp
 JOBS ?= $(shell nproc)
 BUILDS := storage accel
 
-.PHONY: all lint elab test model synth mutants clean
+.PHONY: all lint elab test model synth mutants formal coverage clean
 
 all: lint test elab
 
@@ -26,6 +26,12 @@ synth:
 
 mutants:
 	python3 scripts/mutants.py run
+
+formal:
+	scripts/formal.sh
+
+coverage:
+	scripts/coverage.sh
 
 clean:
 	rm -rf build

@@ -68,3 +68,151 @@ or its cycle watchdog fires. A build error or a wall-clock time-out is not a
 catch. A row leaves the table only if its line no longer exists or it does
 not build, and later draws only add rows. ``dv/mutants_enabled.txt`` lists
 the units whose rows run.
+
+Formal
+------
+
+``make formal`` runs SymbiYosys on small configurations of the order queue
+and of one buffer bank, with Yosys reading the RTL through its slang
+frontend. Each proof has a time limit of 120 seconds, and the script prints
+one line per property: proved, bounded with its depth, FAILED or undecided.
+It fails on anything but proved or the documented bound. A time-out counts as
+undecided.
+
+The properties are written against module ports from the unit contracts of
+the microarchitecture document. Each checker module in ``formal/`` holds an
+independent reference of the unit (a ring of tokens per class with a count of
+earlier posted tokens, or a reference free list) and states every property
+twice. The formal build uses an immediate assertion of one expression per
+property, because Yosys takes nothing else, and simulation uses the
+concurrent twin. The same checkers can be bound into a simulation build
+with ``formal/qps_order_queue_bind.sv`` and ``formal/qps_buffer_bank_bind.sv``.
+No test list names them yet, because the order queue binding stops the order
+queue unit testbench (see the known issues of the README). Assumptions on the
+surroundings become assertions in simulation, except the ones marked
+formal-only below.
+
+The order queue harness ``formal/qps_fv_order_queue.sv`` uses a
+configuration of its own with one downstream port, egress port 1, and header
+credits that give FIFOs of 2 entries per class on the path from port 0 and
+2 completion entries on the generator path. Token fields that the queue only
+carries (data credits, line count, shared, INTx) are held at zero, the entry
+is limited to 2 bits and the ID hash to 1 bit. The queue treats every value
+of these fields alike.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``*_valid_matches``, ``*_head_in_order``
+     - Every enqueued token reaches the head of its FIFO exactly once, in
+       enqueue order, until it is popped or taken back.
+   * - ``p_never_waits``
+     - A posted head is always eligible.
+   * - ``np_ok_allowed``, ``cpl_ok_allowed``, ``np_pop_allowed``, ``cpl_pop_allowed``
+     - A request or completion is eligible, or popped, only when no posted
+       token enqueued earlier on the path is still queued, or its relaxed
+       ordering (completions), passes-posted (completions) or ID-based
+       exception applies. An ID-based token may pass only posted tokens with a
+       different ID hash.
+   * - ``np_progress``, ``cpl_progress``
+     - A head with no earlier posted token queued, or a relaxed or
+       passes-posted completion, is eligible in the same cycle. This bounds
+       the wait to one cycle after the last earlier posted token leaves or is
+       taken back.
+   * - ``answer_once``, ``answer_taken``, ``answer_quiet``
+     - Every take-back request gets one answer in the next cycle, and
+       ``taken`` is high exactly when the named token was still queued and
+       not popped in the request cycle.
+
+The environment of the order queue is assumed to pop only a valid head,
+one class per source per cycle, to enqueue only into a FIFO with room, and
+to take back only the newest token of a class in a cycle without an enqueue
+of that class. The formal build also assumes that the scheduler pops a
+request or completion only when ``head_order_ok`` is high. Simulation does
+not assume this, because the scheduler decides from registered eligibility,
+and checks the pop itself with ``np_pop_allowed`` and ``cpl_pop_allowed``.
+
+The bank harness ``formal/qps_fv_buffer_bank.sv`` instantiates
+``qps_buffer_bank`` with 8 rows and 2 data bits. It assumes that the
+allocator allocates only an eligible bank and that frees name allocated rows
+only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``alloc_row_was_free``
+     - A row is handed out only while it is free, so it is never allocated
+       twice without a free in between.
+   * - ``free_map_matches``
+     - The free bitmap equals the reference free list in every cycle.
+   * - ``free_plus_allocated``
+     - Free rows plus allocated rows equal the row count in every cycle.
+   * - ``alloc_writes_next``
+     - Every allocation is written in the next cycle.
+   * - ``eligible_has_row``, ``eligible_progress``
+     - An eligible bank has a free row, and a bank with two free rows is
+       eligible in the next cycle.
+
+The table gives the result of each proof when its SymbiYosys task was run
+alone. ``make formal`` itself has not yet passed (see the known issues of the
+README).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Engine
+     - Result of the task run alone
+   * - Order queue, port 0 path, posted and non-posted traffic
+     - ``abc pdr``
+     - proved in 55 s
+   * - Order queue, port 0 path, posted and completion traffic
+     - ``abc pdr``
+     - proved in 51 s
+   * - Order queue, generator path
+     - ``abc pdr``
+     - proved in 22 s with an earlier form of the reference model (a shift
+       register instead of rings), not rerun on the current one
+   * - Order queue, port 0 path, all three classes
+     - ``smtbmc yices``, bounded model check of depth 8
+     - not established, the check reached 7 cycles before its time limit
+   * - Buffer bank, 8 rows
+     - ``smtbmc yices``, k-induction of depth 6
+     - proved in 8 s
+
+The proof of the port 0 path with all three classes at once did not finish
+within the time limit with ``abc pdr``, so it is set up as a bounded check,
+and the unbounded proofs take the non-posted and the completion class one at
+a time with the posted class. Interactions between the non-posted and
+completion FIFOs of one path are therefore covered only by the bounded check.
+A bank of 64 rows did not finish k-induction within the limit either. The
+buffer's allocated-line counter in ``qps_buffer`` and the scheduler's pick
+bound are not proved, because ``qps_buffer`` has the fixed size of the
+package and the scheduler was not reached. The ``qps_buffer`` assertion that
+free plus allocated lines equal 1,024 runs in simulation only.
+
+Each proof was also run against a copy of the RTL with one planted fault, and
+the proof failed as expected: a relaxed non-posted request allowed to pass
+posted tokens, a take-back granted for a token popped in the same cycle, a
+free that never reaches the bitmap, and a bank that hands out the row it gave
+in the previous cycle.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench of both builds with
+``--coverage-line --coverage-user``, runs every test of ``dv/tests.txt`` on
+its seeds with one coverage file per run, merges them with
+``verilator_coverage`` and reports line and branch coverage of the files in
+``rtl/``, per unit and in total, followed by the hit count of every cover
+point. The script counts the points on Verilator's branch pages
+(``v_branch``) as branches. This parsing has not yet been run on a merged
+coverage file. Exclusions
+are listed in ``dv/coverage_exclusions.txt`` as a line range and a reason. The
+script fails when lines or branches are below 90%, when any cover point is
+never hit, when no cover point exists, or when a run writes no coverage file.
+Unhit line ranges are written to ``build/coverage/uncovered.txt``.

@@ -87,6 +87,8 @@ Yosys with its slang frontend, which the machine image provides.
 | `make mutants` | The planted faults of `dv/mutants.tsv`, each on a copy of the RTL |
 | `make model` | The Murphi models with rumur (Debian package `rumur`), outside CI |
 | `make synth` | Synthesis and timing of both builds with the OpenROAD flow for ASAP7, outside CI |
+| `make formal` | SymbiYosys proofs of the order queue and a buffer bank at small sizes (`formal/`) |
+| `make coverage` | Line, branch and cover-point coverage of the top-level tests of both builds (exclusions in `dv/coverage_exclusions.txt`) |
 
 ## Measured results
 
@@ -119,4 +121,7 @@ The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | Timing closure | not done | `make synth` was run on the accelerator build (see below); `make pnr` has not been run, and the reset network is untimed before placement. |
 | CI time | target missed | `bash .ci/run` takes far longer than ten minutes, mostly in Verilator builds of the unit testbenches for the planted faults. |
+| `make formal` | failing check | Every proof hit the 120-second limit when `make formal` ran on a machine with a load average near 57 on 8 cores. Run alone at a lower load, four of the five proofs finished (see the Formal section of `doc/verification.rst`). The bounded check of the full port path has not reached its depth of 8 cycles, and the generator-path proof has not been rerun on the current reference model. |
+| `make coverage` | target not measured | The coverage builds did not finish on the loaded machine, so no line or branch figure exists yet. The testbench and RTL contain no cover points, so the cover-point part of the target is missed. |
+| Order queue properties in simulation | failing check | Bound into the order queue unit testbench (seed 1), `cpl_pop_allowed` fails at time 483 in the accelerator upstream instance: a generator completion is popped while, by the reference model, an earlier posted token of the generator path is still queued and no exception applies. The cause (the testbench's pop policy or the queue) is not yet found, so the binding is not in any file list. |
 | Shared buffer area | weakness | The write skid buffers take about 20,000 flops, and a reader's wait for a bank is not bounded in theory because writes have priority. |
