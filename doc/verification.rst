@@ -87,8 +87,8 @@ twice. The formal build uses an immediate assertion of one expression per
 property, because Yosys takes nothing else, and simulation uses the
 concurrent twin. The same checkers can be bound into a simulation build
 with ``formal/qps_order_queue_bind.sv`` and ``formal/qps_buffer_bank_bind.sv``.
-No test list names them yet, because the order queue binding stops the order
-queue unit testbench (see the known issues of the README). Assumptions on the
+No test list names them yet, because the simulation twins have not yet run
+clean in a unit testbench (see the known issues of the README). Assumptions on the
 surroundings become assertions in simulation, except the ones marked
 formal-only below.
 
@@ -130,9 +130,10 @@ The environment of the order queue is assumed to pop only a valid head,
 one class per source per cycle, to enqueue only into a FIFO with room, and
 to take back only the newest token of a class in a cycle without an enqueue
 of that class. The formal build also assumes that the scheduler pops a
-request or completion only when ``head_order_ok`` is high. Simulation does
-not assume this, because the scheduler decides from registered eligibility,
-and checks the pop itself with ``np_pop_allowed`` and ``cpl_pop_allowed``.
+request or completion only when ``head_order_ok`` is high. Simulation
+neither assumes this nor checks pops against the ordering rules, because the
+scheduler decides from registered eligibility and a closed egress drains its
+FIFOs without ordering, which the queue cannot see.
 
 The bank harness ``formal/qps_fv_buffer_bank.sv`` instantiates
 ``qps_buffer_bank`` with 8 rows and 2 data bits. It assumes that the

@@ -123,5 +123,5 @@ The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
 | CI time | target missed | `bash .ci/run` takes far longer than ten minutes, mostly in Verilator builds of the unit testbenches for the planted faults. |
 | `make formal` | failing check | Every proof hit the 120-second limit when `make formal` ran on a machine with a load average near 57 on 8 cores. Run alone at a lower load, four of the five proofs finished (see the Formal section of `doc/verification.rst`). The bounded check of the full port path has not reached its depth of 8 cycles, and the generator-path proof has not been rerun on the current reference model. |
 | `make coverage` | target not measured | The coverage builds did not finish on the loaded machine, so no line or branch figure exists yet. The testbench and RTL contain no cover points, so the cover-point part of the target is missed. |
-| Order queue properties in simulation | failing check | Bound into the order queue unit testbench (seed 1), `cpl_pop_allowed` fails at time 483 in the accelerator upstream instance: a generator completion is popped while, by the reference model, an earlier posted token of the generator path is still queued and no exception applies. The cause (the testbench's pop policy or the queue) is not yet found, so the binding is not in any file list. |
+| Order queue properties in simulation | check not run | Bound into the order queue unit testbench (seed 1), `cpl_pop_allowed` failed at time 483 because the testbench drains a closed port's FIFOs without ordering, as the egress does, and the checker counted those pops as departures. The pop checks are now in the formal build only, but the corrected binding has not been rebuilt and run, so it is in no file list. |
 | Shared buffer area | weakness | The write skid buffers take about 20,000 flops, and a reader's wait for a bank is not bounded in theory because writes have priority. |
