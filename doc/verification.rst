@@ -158,8 +158,9 @@ only.
      - An eligible bank has a free row, and a bank with two free rows is
        eligible in the next cycle.
 
-The table gives the result of each proof when its SymbiYosys task was run
-alone. ``make formal`` itself has not yet passed (see the known issues of the
+The table gives the result of each SymbiYosys task run alone with ``sby``
+on a machine with a load average near 50 on 8 cores, with wall-clock times.
+``make formal`` itself has not yet passed (see the known issues of the
 README).
 
 .. list-table::
@@ -170,17 +171,16 @@ README).
      - Result of the task run alone
    * - Order queue, port 0 path, posted and non-posted traffic
      - ``abc pdr``
-     - proved in 55 s
+     - proved in 73 s
    * - Order queue, port 0 path, posted and completion traffic
      - ``abc pdr``
-     - proved in 51 s
+     - proved in 62 s
    * - Order queue, generator path
      - ``abc pdr``
-     - proved in 22 s with an earlier form of the reference model (a shift
-       register instead of rings), not rerun on the current one
+     - proved in 24 s
    * - Order queue, port 0 path, all three classes
      - ``smtbmc yices``, bounded model check of depth 8
-     - not established, the check reached 7 cycles before its time limit
+     - not established, the check had not finished its last cycle after 2 minutes
    * - Buffer bank, 8 rows
      - ``smtbmc yices``, k-induction of depth 6
      - proved in 8 s
