@@ -180,7 +180,7 @@ README).
      - proved in 24 s
    * - Order queue, port 0 path, all three classes
      - ``smtbmc yices``, bounded model check of depth 8
-     - not established, the check had not finished its last cycle after 2 minutes
+     - no failure within 8 cycles of reset, in 170 s, which is over the limit
    * - Buffer bank, 8 rows
      - ``smtbmc yices``, k-induction of depth 6
      - proved in 8 s

@@ -121,7 +121,7 @@ The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | Timing closure | not done | `make synth` was run on the accelerator build (see below); `make pnr` has not been run, and the reset network is untimed before placement. |
 | CI time | target missed | `bash .ci/run` takes far longer than ten minutes, mostly in Verilator builds of the unit testbenches for the planted faults. |
-| `make formal` | failing check | Every proof hit the 120-second limit when `make formal` ran on a machine with a load average near 57 on 8 cores. Run alone with `sby` at a load near 50, four of the five proofs finished in 8 to 73 seconds (see the Formal section of `doc/verification.rst`), and the bounded check of the port path with all three classes had not finished its depth of 8 cycles after 2 minutes. |
+| `make formal` | failing check | Every proof hit the 120-second limit when `make formal` ran on a machine with a load average near 57 on 8 cores. Run alone with `sby` at a load near 50, four of the five proofs finished in 8 to 73 seconds (see the Formal section of `doc/verification.rst`), and the bounded check of the port path with all three classes found no failure within 8 cycles but took 170 seconds. |
 | `make coverage` | target not measured | The coverage builds did not finish on the loaded machine, so no line or branch figure exists yet. The testbench and RTL contain no cover points, so the cover-point part of the target is missed. |
 | Order queue properties in simulation | check not run | Bound into the order queue unit testbench (seed 1), `cpl_pop_allowed` failed at time 483 because the testbench drains a closed port's FIFOs without ordering, as the egress does, and the checker counted those pops as departures. The pop checks are now in the formal build only, but the corrected binding has not been rebuilt and run, so it is in no file list. |
 | Shared buffer area | weakness | The write skid buffers take about 20,000 flops, and a reader's wait for a bank is not bounded in theory because writes have priority. |
