@@ -55,9 +55,11 @@ if not os.path.exists(database):
 rows = sqlite3.connect(database).execute(
     "select p.hdlname, s.status from task_property p "
     "left join task_property_status s on s.task_property = p.id where p.kind = 'ASSERT'")
+# Keep the strongest status of each property: FAIL, then PASS, then anything else
+rank = {'FAIL': 2, 'PASS': 1}
 status = {}
 for prop, state in rows:
-    if state or prop not in status:
+    if prop not in status or rank.get(state, 0) > rank.get(status[prop], 0):
         status[prop] = state
 selected = {p: s for p, s in status.items() if re.search(pattern, p)}
 if not selected:
