@@ -414,6 +414,7 @@ class qps_dll_tx;
   credit_return_t returns[$];
   int round_trip;
   bit hold_returns;
+  bit hold_class[3];
 
   // Ready generation
   real budget;
@@ -607,12 +608,20 @@ class qps_dll_tx;
     accepted_now = link.vif.cb.tx_valid === 1'b1 && ready_now;
     if (accepted_now) take_beat(link_up_at_edge);
 
-    // Return credits after the round trip
-    while (!hold_returns && returns.size() > 0 && returns[0].due <= qps_report::cycle) begin
-      credit_return_t item = returns.pop_front();
-      limit_h[item.kind] = credit_add(limit_h[item.kind], item.header, 8);
-      limit_d[item.kind] = credit_add(limit_d[item.kind], item.data, 12);
-      changed = 1'b1;
+    // Return credits after the round trip, keeping back the classes a test holds
+    begin
+      credit_return_t kept[$];
+      while (!hold_returns && returns.size() > 0 && returns[0].due <= qps_report::cycle) begin
+        credit_return_t item = returns.pop_front();
+        if (hold_class[item.kind]) begin
+          kept.push_back(item);
+          continue;
+        end
+        limit_h[item.kind] = credit_add(limit_h[item.kind], item.header, 8);
+        limit_d[item.kind] = credit_add(limit_d[item.kind], item.data, 12);
+        changed = 1'b1;
+      end
+      returns = {kept, returns};
     end
     if (changed) drive_limits();
 
@@ -646,6 +655,7 @@ class qps_dll;
   int train_min;
   int train_max;
   int nullify_on_failure_percent;
+  int down_delay;
 
   // Link state
   bit link_up;
@@ -656,6 +666,7 @@ class qps_dll;
   int train_target;
   int up_count;
   int down_count;
+  int down_wait;
 
   function new(int port, int lanes, int width_bytes, virtual qps_port_if vif,
                qps_port_listener listener);
@@ -731,6 +742,19 @@ class qps_dll;
     want_up = enable_link && !in_reset && valid_now && init_ready &&
         !(downstream && (vif.cb.link_disable === 1'b1 || vif.cb.hot_reset === 1'b1));
     if (link_up && valid_now) rx.update_limits(vif.cb.fc_adv);
+
+    // Keep a failing link up for down_delay cycles when a test asks for it. Once started, the
+    // take-down goes ahead even if its cause has gone, as a real link would.
+    if (!link_up) down_wait = 0;
+    else if (!want_up || down_wait > 0) begin
+      if (down_wait < down_delay) begin
+        down_wait++;
+        rx.step();
+        return;
+      end
+      want_up = 1'b0;
+    end
+
     if (!want_up) begin
       train_count  = 0;
       train_target = $urandom_range(train_max, train_min);
