@@ -1,6 +1,7 @@
 // Directed tests and target figures
 
 typedef class qps_directed_test;
+typedef class qps_contain_registry;
 
 // Port events go to the environment first, then to the test
 class qps_directed_listener extends qps_port_listener;
@@ -2035,7 +2036,7 @@ class qps_directed_registry;
         qps_test_no_completion_requester selected = new();
         return selected;
       end
-      default: return null;
+      default: return qps_contain_registry::create(name);
     endcase
   endfunction
 endclass
