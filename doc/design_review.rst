@@ -48,12 +48,12 @@ fixes.
      - A closing egress lost the TLPs it had picked but not delivered. Their reads got no completion, and the leaked non-posted credits stopped reads to every drive.
      - serious
      - On closing, the egress takes back every picked and undelivered TLP, including the one in progress, restores its credits and answers each request once. A TLP is delivered only if link_up is high at its eop handshake.
-     - Egress unit testbench (close, unwind and drain). The top-level link-down test is not written yet.
+     - Egress unit testbench (close, unwind and drain), top-level test ``link_down_reads``
    * - DR-7
      - A reader that abandoned a TLP before its tail left the ingress unable to tell which lines were freed, and a closed egress logged a TLP that later proved malformed or nullified.
      - serious
      - Readers free lines in order and release with their count. The ingress disposes of the TLP at its tail and writes the one record. A nullified TLP gets none, and the malformed reason wins over PORT_CLOSED.
-     - Ingress unit testbench (abandon before the tail, PORT_CLOSED at a good tail). The top-level test is not written yet.
+     - Ingress unit testbench (abandon before the tail, PORT_CLOSED at a good tail), top-level tests ``closed_port_bad_tails`` and ``link_down_cut_through``
    * - DR-8
      - An ingress took back a token in the cycle an egress picked it, so the entry was reused while the egress still read it.
      - serious
@@ -63,17 +63,17 @@ fixes.
      - After containment, credits of the new link restarted while TLPs of the old link still held entries and lines, so the new partner could overrun the header store.
      - serious
      - A port reopens only when it holds nothing of its last link. link_disable or a low fc_valid holds the link down until then, and credits restart afterwards.
-     - Murphi model ``qps_path`` (close and reopen), containment unit testbench. The top-level test is not written yet.
+     - Murphi model ``qps_path`` (close and reopen), containment unit testbench, top-level tests ``release_holding`` and ``reopen_old_credits``
    * - DR-10
      - rst_n under traffic left the links up with stale credit counters, so ports hung or overran credits afterwards.
      - serious
      - fc_valid is low during and after reset until the switch is ready, so every DLL takes its link down and reruns FC initialization. A hot reset does the same.
-     - Top-level test ``reset_mid_traffic`` (rst_n). The upstream link-down case is not written yet.
+     - Top-level tests ``reset_mid_traffic`` (rst_n) and ``hot_reset_mid_traffic`` (upstream link-down)
    * - DR-11
      - Secondary Bus Reset or Link Disable was taken for a surprise link-down and latched containment.
      - minor
      - A link-down is a surprise only when every link control has stayed deasserted since the link came up.
-     - Containment unit testbench. The top-level test is not written yet.
+     - Containment unit testbench, top-level test ``link_controls_no_surprise``
    * - DR-12
      - A drive trained at a low rate was forwarded cut-through into the x8 upstream port and held it idle for most of each TLP.
      - minor
@@ -88,7 +88,7 @@ fixes.
      - Nullified TLPs started by egresses stalled on transmit ready held entries and lines beyond the credits, so later TLPs within credits were lost.
      - serious
      - An egress that finds its TLP bad ends it with a data-less nullified beat and releases it at once. Each ingress keeps 9 lines outside the reservations, and entries in use never exceed credits in use plus two.
-     - Top-level test ``nullify_cut_through`` covers nullify during cut-through. The stalled-egress case is not written yet.
+     - Top-level tests ``nullify_cut_through`` and ``nullify_stalled_window``
    * - DR-15
      - Choosing a write bank, its lowest free line and the macro address in one cycle needed about 1.85 to 2.3 ns.
      - serious

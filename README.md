@@ -96,6 +96,8 @@ Yosys with its slang frontend, which the machine image provides.
 | The same after an upstream posted burst grew the upstream posted credits | at least 48 bytes per cycle | 52.8 bytes per cycle (test `throughput_pool_drained`) | `make test` |
 | Idle cut-through latency, worst port pair | at most 32 cycles | 27 cycles (storage), 19 cycles (accelerator), test `latency` | `make test` |
 | Last completion owed after a stall trigger | at most 256 cycles | 43 cycles (test `stall_trigger`, both builds) | `make test` |
+| Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 10 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds) | `make test` |
+| Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 61 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds) | `make test` |
 | Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived, 1 not caught (see known issues) | `make mutants` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
 | Murphi live-context model | under 5 minutes | 1,018,846 states in 131 s | `make model` |
@@ -114,8 +116,14 @@ The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
 | `containment` (both) | failing test | A PORT_CLOSED record for a TLP routed toward an already closed port is written to the log of the port that received it instead of the closed port's log, and in the storage build Slot Status does not show Data Link Layer State Changed on some ports after the first link-up. |
 | `reset_mid_traffic` (both) | failing test | A UR answer in the first cycle after reset leaves Device Status clear, and two deliveries are missing after the reset. |
 | INTx aggregation | not built | Assert_INTx and Deassert_INTx messages are not yet taken from the head of the upstream posted path, so the configuration unit receives no INTx events. The rule that holds the wires of a closed port clear is in the specification only. |
-| Containment tests at the top level | not built | Link-down during a cut-through write, a trigger during a drain, release with old posted TLPs, upstream link-down (hot reset), Secondary Bus Reset and Link Disable with the surprise trigger, and malformed or nullified tails toward a closed port have no top-level test yet, so DR-6, DR-7, DR-9, DR-11 and the upstream half of DR-10 are covered by unit testbenches and the Murphi models only. |
-| Murphi counterexample tests | not built | The four counterexamples in `doc/models.rst` are described as directed tests but not written yet. The reopen rule they led to (link_up and fc_limit_valid seen low since the close) is specified but not checked at the top level. |
+| `closed_port_record` (both), `containment_figures` (accelerator) | failing test | A posted TLP routed toward a port that is already closed is logged as PORT_CLOSED by the port that received it, not by the closed port. In `containment_figures` a record counter of bridge 1 differs from the model at the end, which is not yet isolated. |
+| `reopen_old_credits` (both) | failing test | After the release write the port reopens while its drive still has link_up high. The rule that link_up and fc_limit_valid must be seen low since the close is not kept, so credits of the old link can be counted on the new one. |
+| `close_reopen_pulse` (accelerator) | failing test | Link Disable set and cleared back to back with reads waiting fires the egress assertion that the port reopened before the egress drained. |
+| `closed_port_bad_tails` (both) | failing test | A second surprise link-down of the port, after Link Disable was cleared and the link came back, latches no containment. Nullified and malformed tails toward the closed port were recorded as specified before that point. The cause is not yet isolated. |
+| `link_down_reads` (both) | failing test | One of the 16 reads sent after the reopen gets no completion from the drive, although every delivery matched the model. The cause is not yet isolated. |
+| Two triggers in one cycle on one port | not tested | Distinct triggers of one port cannot be aligned to one cycle from the port models, so `containment_two_ports` contains two ports in the same cycle instead. |
+| Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
+| Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | Timing closure | not done | `make synth` was run on the accelerator build (see below); `make pnr` has not been run, and the reset network is untimed before placement. |
 | CI time | target missed | `bash .ci/run` takes far longer than ten minutes, mostly in Verilator builds of the unit testbenches for the planted faults. |
