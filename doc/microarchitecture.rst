@@ -139,6 +139,33 @@ Log records
 Every ingress and egress drives ``log_rec`` for one cycle per record, and
 the containment unit takes a record from every producer in every cycle.
 Triggers of containment are derived from the records of the port itself.
+A record goes to the log of ``port``, except that a PORT_CLOSED record of an
+egress goes to that egress's log, and a PORT_CLOSED record of an ingress goes
+to the log of ``closed_port`` when ``closed_valid`` is set. An ingress sets
+them when it writes the record of a TLP that a closing egress abandoned
+before its tail.
+
+Status events
+~~~~~~~~~~~~~
+
+The containment unit drives ``status_event`` of every bridge, one pulse per
+event, and the configuration unit sets the matching Status, Secondary Status
+and Device Status bits. The unit derives the events from its own inputs:
+
+* the error kinds of each port's log give Correctable, Non-Fatal, Fatal and
+  Unsupported Request Detected in the same cycle as QPS_ERR_STS,
+* an error message it hands to the generator gives Signaled System Error,
+* ``answer_req`` (the ingresses' UR and CA answers) gives UNSUPPORTED or
+  ACCESS in the answering bridge, and Signaled Target Abort on the
+  requester's side of it,
+* ``system_error`` of ``qps_route``, which is valid with ``route_rsp`` for an
+  ERR_NONFATAL or ERR_FATAL from a downstream device, gives Received System
+  Error,
+* a POISONED record of an ingress gives Detected Parity Error.
+
+``bridge_reset`` holds the bridges in their reset state from the upstream
+link-down until the upstream link is up again. The upstream link being down
+after rst_n does not assert it.
 
 Port state
 ~~~~~~~~~~
@@ -147,4 +174,7 @@ Port state
 the port. ``contain_drop`` makes an ingress drop everything it receives.
 ``fc_enable`` allows an ingress to raise ``fc_valid``. ``quiescent`` says an
 ingress holds no entry or line, and ``drained`` says a closed egress holds
-no token.
+no token. After a close, ``fc_enable`` rises at least three cycles after the
+last close or release event, in a cycle after one in which the port was
+quiescent and drained, and only when its ``link_up`` and ``fc_limit_valid``
+have both been seen low since the close.

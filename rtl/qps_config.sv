@@ -10,10 +10,13 @@ module qps_config
     parameter type msg_req_t = qps_msg_req_t,
     parameter type intx_evt_t = qps_intx_evt_t,
     localparam int unsigned NPORTS = qps_num_ports(CFG),
-    localparam int unsigned STATUS_EVENTS = 10
+    localparam int unsigned STATUS_EVENTS = QPS_STATUS_EVENTS
 ) (
     input logic clk,
     input logic rst_n,
+
+    // Hot reset of the bridges, from the upstream link-down until the link is up again
+    input logic bridge_reset,
 
     // Local accesses from the upstream ingress, answered through the generator
     input  cfg_req_t cfg_req,
@@ -87,6 +90,10 @@ module qps_config
   logic [COUNT_W-1:0] discard;
   logic [31:0] reply_data;
   logic hot_reset;
+  logic reg_valid;
+  reg_req_t reg_fields;
+  logic gen_valid;
+  gen_req_t gen_fields;
 
   logic [31:0] bridge_rdata[NPORTS];
   logic [NPORTS-1:0] bridge_write;
@@ -99,8 +106,9 @@ module qps_config
   logic [15:0] msi_data[NPORTS];
   logic [NPORTS-1:0] bus_master;
 
-  // The upstream link going down is a hot reset of every bridge
-  assign hot_reset = !link_up[0];
+  // A link that is still down after rst_n is no hot reset, so hardware events of that time
+  // (a downstream link-up, a UR answer) set their status bits
+  assign hot_reset = bridge_reset;
 
   // Queue requests waiting for service
   assign push_data = '{req: cfg_req};
@@ -164,68 +172,80 @@ module qps_config
   end
 
   // Serve one access at a time
+  logic start;
+  logic reply_load;
+
+  assign start = state == S_IDLE && !queue_empty && discard == '0;
+  assign reply_load = state == S_REPLY && !gen_valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= S_IDLE;
-      current <= '0;
-      reply_data <= '0;
-      reg_req <= '0;
-      gen_req <= '0;
+      reg_valid <= 1'b0;
+      gen_valid <= 1'b0;
     end else if (hot_reset) begin
-      state   <= S_IDLE;
-      reg_req <= '0;
-      gen_req <= '0;
+      state <= S_IDLE;
+      reg_valid <= 1'b0;
+      gen_valid <= 1'b0;
     end else begin
-      reg_req <= '0;
+      reg_valid <= start && remote_register(head.req.reg_dw);
 
       unique case (state)
-        S_IDLE: begin
-          if (!queue_empty && discard == '0) begin
-            current <= head.req;
-            state   <= S_ACCESS;
-            if (remote_register(head.req.reg_dw)) begin
-              reg_req.valid <= 1'b1;
-              reg_req.write <= head.req.write;
-              reg_req.port <= head.req.bridge;
-              reg_req.reg_dw <= head.req.reg_dw;
-              reg_req.byte_enable <= head.req.byte_enable;
-              reg_req.data <= head.req.data;
-            end
-          end
-        end
-
-        S_ACCESS: begin
-          reply_data <= '0;
-          for (int unsigned b = 0; b < NPORTS; b++) begin
-            if (32'(current.bridge) == b) reply_data <= bridge_rdata[b];
-          end
-          if (current.reg_dw == REG_BUF_STATUS && current.bridge == '0) begin
-            reply_data <= {5'd0, buffer_allocated, 5'd0, 11'(QPS_LINES) - buffer_allocated};
-          end
-          state <= remote_register(current.reg_dw) ? S_REMOTE : S_REPLY;
-        end
-
-        S_REMOTE: begin
-          reply_data <= reg_rdata;
-          state <= S_REPLY;
-        end
-
+        S_IDLE: if (start) state <= S_ACCESS;
+        S_ACCESS: state <= remote_register(current.reg_dw) ? S_REMOTE : S_REPLY;
+        S_REMOTE: state <= S_REPLY;
         default: begin
-          if (!gen_req.valid) begin
-            gen_req.valid <= 1'b1;
-            gen_req.src <= current.src;
-            gen_req.entry <= current.entry;
-            gen_req.status <= QPS_CPL_SC;
-            gen_req.with_data <= !current.write;
-            gen_req.data <= current.write ? '0 : reply_data;
-            gen_req.passes_posted <= current.write;
-          end else if (gen_req_ready) begin
-            gen_req <= '0;
-            state   <= S_IDLE;
+          if (!gen_valid) gen_valid <= 1'b1;
+          else if (gen_req_ready) begin
+            gen_valid <= 1'b0;
+            state <= S_IDLE;
           end
         end
       endcase
     end
+  end
+
+  // Access and reply data, read only in the states that own them
+  always_ff @(posedge clk) begin
+    if (start) begin
+      current <= head.req;
+      reg_fields.valid <= 1'b0;
+      reg_fields.write <= head.req.write;
+      reg_fields.port <= head.req.bridge;
+      reg_fields.reg_dw <= head.req.reg_dw;
+      reg_fields.byte_enable <= head.req.byte_enable;
+      reg_fields.data <= head.req.data;
+    end
+
+    if (state == S_ACCESS) begin
+      reply_data <= '0;
+      for (int unsigned b = 0; b < NPORTS; b++) begin
+        if (32'(current.bridge) == b) reply_data <= bridge_rdata[b];
+      end
+      if (current.reg_dw == REG_BUF_STATUS && current.bridge == '0) begin
+        reply_data <= {5'd0, buffer_allocated, 5'd0, 11'(QPS_LINES) - buffer_allocated};
+      end
+    end else if (state == S_REMOTE) begin
+      reply_data <= reg_rdata;
+    end
+
+    if (reply_load) begin
+      gen_fields.valid <= 1'b0;
+      gen_fields.src <= current.src;
+      gen_fields.entry <= current.entry;
+      gen_fields.status <= QPS_CPL_SC;
+      gen_fields.with_data <= !current.write;
+      gen_fields.data <= current.write ? '0 : reply_data;
+      gen_fields.passes_posted <= current.write;
+      gen_fields.bridge <= '0;
+    end
+  end
+
+  always_comb begin
+    reg_req = reg_fields;
+    reg_req.valid = reg_valid;
+    gen_req = gen_fields;
+    gen_req.valid = gen_valid;
   end
 
   // Capture the bus number of every write a bridge completes

@@ -38,6 +38,10 @@ module qps_config_interrupt
   logic [NPORTS-1:0] msi_taken;
   logic [WIRES-1:0] wire_choice;
   logic take;
+  logic msg_valid;
+  msg_req_t msg_fields;
+  logic msi_send;
+  logic [QPS_PORT_W-1:0] msi_port;
 
   // Hold the wires of each downstream port, clear while the port is closed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -67,47 +71,62 @@ module qps_config_interrupt
   assign wire_change = upstream_wires ^ sent_wires;
   assign wire_choice = wire_change & (~wire_change + 1'b1);
   assign msi_choice = msi_pending & (~msi_pending + 1'b1);
-  assign take = !msg_req.valid || msg_req_ready;
+  assign take = !msg_valid || msg_req_ready;
   assign msi_taken = (take && wire_change == '0) ? msi_choice : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent_wires <= '0;
       msi_pending <= '0;
-      msg_req <= '0;
+      msg_valid <= 1'b0;
     end else if (clear) begin
       sent_wires <= '0;
       msi_pending <= '0;
-      msg_req <= '0;
+      msg_valid <= 1'b0;
     end else begin
       if (take) begin
-        msg_req <= '0;
-        if (wire_change != '0) begin
-          msg_req.valid <= 1'b1;
-          msg_req.port  <= '0;
-          for (int unsigned w = 0; w < WIRES; w++) begin
-            if (wire_choice[w]) begin
-              msg_req.intx <= 2'(w);
-              msg_req.kind <= upstream_wires[w] ? QPS_MSG_ASSERT_INTX : QPS_MSG_DEASSERT_INTX;
-            end
-          end
-          sent_wires <= sent_wires ^ wire_choice;
-        end else if (msi_pending != '0) begin
-          // An MSI is dropped without a trace unless both bridges may master
-          for (int unsigned k = 1; k < NPORTS; k++) begin
-            if (msi_choice[k] && bus_master[k] && bus_master[0]) begin
-              msg_req.valid <= 1'b1;
-              msg_req.kind <= QPS_MSG_MSI;
-              msg_req.port <= QPS_PORT_W'(k);
-              msg_req.address <= msi_address[k];
-              msg_req.data <= {16'h0000, msi_data[k]};
-            end
-          end
-        end
+        msg_valid <= wire_change != '0 || msi_send;
+        sent_wires <= sent_wires ^ wire_choice;
       end
-
       msi_pending <= (msi_pending & ~msi_taken) | msi_event;
     end
+  end
+
+  // An MSI is dropped without a trace unless both bridges may master
+  always_comb begin
+    msi_send = 1'b0;
+    msi_port = '0;
+    for (int unsigned k = 1; k < NPORTS; k++) begin
+      if (msi_choice[k] && bus_master[k] && bus_master[0]) begin
+        msi_send = 1'b1;
+        msi_port = QPS_PORT_W'(k);
+      end
+    end
+  end
+
+  // Build the message fields, read only while the message is valid
+  always_ff @(posedge clk) begin
+    if (take) begin
+      msg_fields <= '0;
+      if (wire_change != '0) begin
+        for (int unsigned w = 0; w < WIRES; w++) begin
+          if (wire_choice[w]) begin
+            msg_fields.intx <= 2'(w);
+            msg_fields.kind <= upstream_wires[w] ? QPS_MSG_ASSERT_INTX : QPS_MSG_DEASSERT_INTX;
+          end
+        end
+      end else begin
+        msg_fields.kind <= QPS_MSG_MSI;
+        msg_fields.port <= msi_port;
+        msg_fields.address <= msi_address[msi_port];
+        msg_fields.data <= {16'h0000, msi_data[msi_port]};
+      end
+    end
+  end
+
+  always_comb begin
+    msg_req = msg_fields;
+    msg_req.valid = msg_valid;
   end
 
 `ifndef SYNTHESIS

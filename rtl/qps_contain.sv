@@ -7,6 +7,7 @@ module qps_contain
     parameter type log_rec_t = qps_log_rec_t,
     parameter type reg_req_t = qps_reg_req_t,
     parameter type msg_req_t = qps_msg_req_t,
+    parameter type gen_req_t = qps_gen_req_t,
     localparam int unsigned NPORTS = qps_num_ports(CFG)
 ) (
     input logic clk,
@@ -22,6 +23,7 @@ module qps_contain
 
     // Link state and controls
     input logic [NPORTS-1:0] link_up,
+    input logic [NPORTS-1:0] fc_limit_valid,
     input logic [NPORTS-1:0] secondary_reset,
     input logic [NPORTS-1:0] link_disable_req,
     input logic [NPORTS-1:0] ingress_quiescent,
@@ -39,17 +41,20 @@ module qps_contain
     output msg_req_t msg_req,
     input  logic     msg_req_ready,
 
+    // Requests that routing answered with UR or CA, and error messages from devices
+    input gen_req_t          answer_req   [NPORTS],
+    input logic [NPORTS-1:0] system_error_rx,
+
     // Error reporting with the configuration unit
-    input  logic [NPORTS-1:0][4:0] report_enable,
-    input  logic [NPORTS-1:0][7:0] error_set,
-    output logic [NPORTS-1:0][3:0] error_detected,
-    output logic [NPORTS-1:0]      system_error_sent,
+    input  logic [NPORTS-1:0][           4:0]    report_enable,
+    output logic [NPORTS-1:0][QPS_STATUS_EVENTS-1:0] status_event,
 
     // Armed poisoned-write trigger of each port
     output logic [NPORTS-1:0] poison_drop,
 
-    // Hot reset of the switch after an upstream link-down
-    output logic switch_reset
+    // Hot reset of the switch after an upstream link-down, and of the bridges until link-up
+    output logic switch_reset,
+    output logic bridge_reset
 );
 
   localparam int unsigned RECORDS = 2 * NPORTS;
@@ -81,7 +86,12 @@ module qps_contain
   logic          [              31:0]              port_value           [ NPORTS];
   logic          [        NPORTS-1:0][  KINDS-1:0] msg_new;
   logic          [        NPORTS-1:0][2*KINDS-1:0] severity;
+  logic          [        NPORTS-1:0][  KINDS-1:0] error_set;
   logic          [        NPORTS-1:0][  KINDS-1:0] error_set_q;
+  logic          [        NPORTS-1:0][        3:0] error_detected;
+  logic          [        NPORTS-1:0]              system_error_sent;
+  logic          [        NPORTS-1:0][QPS_STATUS_EVENTS-1:0] status_set;
+  logic          [        NPORTS-1:0][QPS_STATUS_EVENTS-1:0] status_set_q;
 
   // Messages
   logic          [        NPORTS-1:0][  KINDS-1:0] pending;
@@ -105,7 +115,8 @@ module qps_contain
   for (genvar p = 0; p < NPORTS; p++) begin : g_raw
     always_comb begin
       raw[p].valid = ingress_log[p].valid;
-      raw[p].log_port = ingress_log[p].port;
+      raw[p].log_port = (ingress_log[p].reason == QPS_RSN_PORT_CLOSED
+          && ingress_log[p].closed_valid) ? ingress_log[p].closed_port : ingress_log[p].port;
       raw[p].source = ingress_log[p].port;
       raw[p].reason = ingress_log[p].reason;
       for (int unsigned d = 0; d < 4; d++) raw[p].dw[d] = qps_hdr_dw(ingress_log[p].hdr, d);
@@ -141,14 +152,66 @@ module qps_contain
     end
   end
 
+  // Set UNSUPPORTED or ACCESS in the bridge that answered a request by a routing rule
+  localparam int unsigned KIND_UNSUPPORTED = 2;
+  localparam int unsigned KIND_ACCESS = 4;
+
+  always_comb begin
+    error_set = '0;
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      if (answer_req[p].valid && 32'(answer_req[p].bridge) < NPORTS) begin
+        if (answer_req[p].status == QPS_CPL_UR)
+          error_set[answer_req[p].bridge][KIND_UNSUPPORTED] = 1'b1;
+        if (answer_req[p].status == QPS_CPL_CA) error_set[answer_req[p].bridge][KIND_ACCESS] = 1'b1;
+      end
+    end
+  end
+
+  // Collect the Status and Secondary Status events of each bridge
+  always_comb begin
+    status_set = '0;
+
+    // Signaled Target Abort on the side of the answering bridge where the requester is
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      if (answer_req[p].valid && answer_req[p].status == QPS_CPL_CA
+          && 32'(answer_req[p].bridge) < NPORTS) begin
+        if ((answer_req[p].bridge == '0) ? (p == 0) : (32'(answer_req[p].bridge) != p))
+          status_set[answer_req[p].bridge][QPS_EV_TARGET_ABORT] = 1'b1;
+        else status_set[answer_req[p].bridge][QPS_EV_SEC_TARGET_ABORT] = 1'b1;
+      end
+    end
+
+    // Received System Error for ERR_NONFATAL or ERR_FATAL from a downstream device
+    for (int unsigned p = 1; p < NPORTS; p++) begin
+      if (system_error_rx[p]) status_set[p][QPS_EV_SEC_SYSTEM_ERROR] = 1'b1;
+    end
+
+    // Detected Parity Error for a poisoned TLP in the bridge of its port
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      if (ingress_log[p].valid && ingress_log[p].reason == QPS_RSN_POISONED)
+        status_set[p][(p == 0) ? QPS_EV_PARITY : QPS_EV_SEC_PARITY] = 1'b1;
+    end
+  end
+
   // Register records for the logs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_valid  <= '0;
-      error_set_q <= '0;
+      held_valid   <= '0;
+      error_set_q  <= '0;
+      status_set_q <= '0;
     end else begin
       for (int unsigned i = 0; i < RECORDS; i++) held_valid[i] <= raw[i].valid;
-      error_set_q <= error_set;
+      error_set_q  <= error_set;
+      status_set_q <= status_set;
+    end
+  end
+
+  // Device Status follows the error kinds in the same cycle as QPS_ERR_STS
+  always_comb begin
+    status_event = status_set_q;
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      status_event[p][QPS_EV_UNSUPPORTED:QPS_EV_CORRECTABLE] = error_detected[p];
+      status_event[p][QPS_EV_SYSTEM_ERROR] = system_error_sent[p];
     end
   end
 
@@ -172,6 +235,7 @@ module qps_contain
   end
 
   assign switch_reset = switch_reset_count != '0;
+  assign bridge_reset = switch_reset || upstream_hold;
   assign downstream_hot_reset = upstream_hold || secondary_reset[0];
 
   // Per-port state and logs
@@ -207,6 +271,7 @@ module qps_contain
         .event_overflow(event_overflow[p]),
         .event_malformed(event_malformed[p]),
         .link_up(link_up[p]),
+        .fc_limit_valid(fc_limit_valid[p]),
         .secondary_reset(secondary_reset[p]),
         .link_disable_req(link_disable_req[p]),
         .hot_reset_req(downstream_hot_reset),
@@ -232,15 +297,12 @@ module qps_contain
     );
   end
 
-  // Return read data one cycle after the request
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reg_rdata <= '0;
-    else begin
-      reg_rdata <= '0;
-      for (int unsigned p = 0; p < NPORTS; p++) begin
-        if (reg_req.valid && !reg_req.write && reg_req.port == QPS_PORT_W'(p))
-          reg_rdata <= port_value[p];
-      end
+  // Return read data one cycle after the request, valid in that cycle only
+  always_ff @(posedge clk) begin
+    reg_rdata <= '0;
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      if (reg_req.valid && !reg_req.write && reg_req.port == QPS_PORT_W'(p))
+        reg_rdata <= port_value[p];
     end
   end
 

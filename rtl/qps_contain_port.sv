@@ -27,6 +27,7 @@ module qps_contain_port
 
     // Link state and controls
     input logic       link_up,
+    input logic       fc_limit_valid,
     input logic       secondary_reset,
     input logic       link_disable_req,
     input logic       hot_reset_req,
@@ -141,6 +142,7 @@ module qps_contain_port
   logic                     holding;
   logic                     holding_next;
   logic                     close_event;
+  logic                     link_gone;
   logic      [         1:0] settle;
   logic                     disable_hold;
   logic                     disable_hold_next;
@@ -230,10 +232,12 @@ module qps_contain_port
   assign latch = (trigger_now != '0) && (!contained || release_port);
   assign contained_next = !switch_reset && (latch || (contained && !release_port));
 
-  // Wait for the port to hand back everything of its last link
+  // Wait for the port to hand back everything of its last link. The link and the partner's
+  // credits must also have been seen down since the close, so that no credit of the old link
+  // is counted against the new one.
   assign close_event = link_fall || latch || release_port || switch_reset;
   assign holding_next = close_event ||
-      (holding && !(settle == 2'(SETTLE_MAX) && ingress_quiescent && egress_drained));
+      (holding && !(settle == 2'(SETTLE_MAX) && link_gone && ingress_quiescent && egress_drained));
   assign disable_hold_next = !switch_reset &&
       (latch || (disable_hold && (contained_next || holding_next)));
 
@@ -244,6 +248,7 @@ module qps_contain_port
       holding <= 1'b1;
       settle <= '0;
       disable_hold <= 1'b0;
+      link_gone <= 1'b0;
     end else begin
       contained <= contained_next;
       if (switch_reset) trigger_field <= '0;
@@ -253,6 +258,8 @@ module qps_contain_port
       if (close_event) settle <= '0;
       else if (settle != 2'(SETTLE_MAX)) settle <= settle + 1'b1;
       disable_hold <= disable_hold_next;
+      if (link_fall || latch || switch_reset) link_gone <= 1'b0;
+      else if (!link_up && !fc_limit_valid) link_gone <= 1'b1;
     end
   end
 
@@ -478,6 +485,13 @@ module qps_contain_port
       ingress_quiescent && egress_drained
   ))
   else $error("qps_contain_port %0d: reopened while holding TLPs", PORT);
+
+  assert property (@(posedge clk) disable iff (!rst_n) fc_enable && !$past(
+      fc_enable
+  ) |-> $past(
+      link_gone
+  ))
+  else $error("qps_contain_port %0d: reopened before the old link was seen down", PORT);
 
   assert property (@(posedge clk) disable iff (!rst_n) accepted <= total)
   else $error("qps_contain_port %0d: more records stored than received", PORT);

@@ -381,13 +381,30 @@ package qps_pkg;
     logic [31:0]           data;
   } qps_reg_req_t;
 
-  // Log record of a dropped or poisoned TLP
+  // Log record of a dropped or poisoned TLP. An ingress that writes the PORT_CLOSED record of a
+  // TLP abandoned by a closed egress names that egress in closed_port, because the record
+  // belongs to the closed port's log.
   typedef struct packed {
     logic                    valid;
     logic [QPS_PORT_W-1:0]   port;
     qps_reason_e             reason;
     logic [QPS_HDR_BITS-1:0] hdr;
+    logic                    closed_valid;
+    logic [QPS_PORT_W-1:0]   closed_port;
   } qps_log_rec_t;
+
+  // Status bits of a bridge set by hardware events, the index into status_event
+  localparam int unsigned QPS_EV_CORRECTABLE = 0;
+  localparam int unsigned QPS_EV_NONFATAL = 1;
+  localparam int unsigned QPS_EV_FATAL = 2;
+  localparam int unsigned QPS_EV_UNSUPPORTED = 3;
+  localparam int unsigned QPS_EV_TARGET_ABORT = 4;
+  localparam int unsigned QPS_EV_SYSTEM_ERROR = 5;
+  localparam int unsigned QPS_EV_PARITY = 6;
+  localparam int unsigned QPS_EV_SEC_TARGET_ABORT = 7;
+  localparam int unsigned QPS_EV_SEC_SYSTEM_ERROR = 8;
+  localparam int unsigned QPS_EV_SEC_PARITY = 9;
+  localparam int unsigned QPS_STATUS_EVENTS = 10;
 
   // Build geometry
   function automatic int unsigned qps_num_ports(qps_cfg_t cfg);

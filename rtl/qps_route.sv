@@ -14,7 +14,10 @@ module qps_route
     input  qps_snap_t               snap,
     input  logic       [NPORTS-1:0] port_open,
     input  route_req_t              route_req,
-    output route_rsp_t              route_rsp
+    output route_rsp_t              route_rsp,
+
+    // ERR_NONFATAL or ERR_FATAL from a downstream device, with route_rsp
+    output logic                    system_error
 );
 
   localparam logic [NPORTS-1:0] DOWN_PORTS = {{(NPORTS - 1) {1'b1}}, 1'b0};
@@ -67,6 +70,7 @@ module qps_route
     logic [2:0]        msg_route;
     logic              msg_intx;
     logic              msg_error;
+    logic              msg_system_error;
     logic              msg_vendor_0;
     logic              device_zero;
     logic              function_zero;
@@ -101,6 +105,7 @@ module qps_route
     logic [2:0]        msg_route;
     logic              msg_intx;
     logic              msg_error;
+    logic              msg_system_error;
     logic              msg_vendor_0;
     logic              device_zero;
     logic              function_zero;
@@ -146,10 +151,16 @@ module qps_route
   logic [7:0] msg_code;
 
   decode_t decode_next;
+  decode_t decode_data;
   decode_t decode_q;
+  logic decode_valid;
   candidate_t candidate_next;
+  candidate_t candidate_data;
   candidate_t candidate_q;
+  logic candidate_valid;
   route_rsp_t rsp_next;
+  route_rsp_t rsp_data;
+  logic rsp_valid;
 
   assign hdr = route_req.hdr;
   assign tlp_type = qps_hdr_type(hdr);
@@ -174,6 +185,9 @@ module qps_route
     decode_next.msg_intx = msg_code >= CODE_INTX_FIRST && msg_code <= CODE_INTX_LAST;
     decode_next.msg_error = msg_code == CODE_ERR_COR || msg_code == CODE_ERR_NONFATAL
         || msg_code == CODE_ERR_FATAL;
+    decode_next.msg_system_error = !FROM_UP && !tlp_fmt[2] && tlp_type[4:3] == 2'b10
+        && tlp_type[2:0] == MSG_TO_ROOT
+        && (msg_code == CODE_ERR_NONFATAL || msg_code == CODE_ERR_FATAL);
     decode_next.msg_vendor_0 = msg_code == CODE_VENDOR_0;
     decode_next.device = qps_hdr_dw(hdr, 2) [23:19];
     decode_next.device_zero = decode_next.device == 5'd0;
@@ -230,6 +244,7 @@ module qps_route
     candidate_next.msg_route = decode_q.msg_route;
     candidate_next.msg_intx = decode_q.msg_intx;
     candidate_next.msg_error = decode_q.msg_error;
+    candidate_next.msg_system_error = decode_q.msg_system_error;
     candidate_next.msg_vendor_0 = decode_q.msg_vendor_0;
     candidate_next.device_zero = decode_q.device_zero;
     candidate_next.function_zero = decode_q.function_zero;
@@ -443,17 +458,34 @@ module qps_route
     if (!candidate_q.valid) rsp_next = '0;
   end
 
-  // Pipeline registers
+  // Pipeline registers, only the valid flags are reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      decode_q <= '0;
-      candidate_q <= '0;
-      route_rsp <= '0;
+      decode_valid <= 1'b0;
+      candidate_valid <= 1'b0;
+      rsp_valid <= 1'b0;
+      system_error <= 1'b0;
     end else begin
-      decode_q <= decode_next;
-      candidate_q <= candidate_next;
-      route_rsp <= rsp_next;
+      decode_valid <= decode_next.valid;
+      candidate_valid <= candidate_next.valid;
+      rsp_valid <= rsp_next.valid;
+      system_error <= candidate_q.valid && candidate_q.msg_system_error;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    decode_data <= decode_next;
+    candidate_data <= candidate_next;
+    rsp_data <= rsp_next;
+  end
+
+  always_comb begin
+    decode_q = decode_data;
+    decode_q.valid = decode_valid;
+    candidate_q = candidate_data;
+    candidate_q.valid = candidate_valid;
+    route_rsp = rsp_data;
+    route_rsp.valid = rsp_valid;
   end
 
 `ifndef SYNTHESIS
@@ -473,6 +505,8 @@ module qps_route
   assert property (@(posedge clk) disable iff (!rst_n)
     route_rsp.valid && route_rsp.target == QPS_TGT_UR |-> route_rsp.egress_mask == '0)
   else $error("qps_route: UR with an egress port");
+  assert property (@(posedge clk) disable iff (!rst_n) system_error |-> route_rsp.valid && !FROM_UP)
+  else $error("qps_route: system error without a routed message");
 `endif
 
 endmodule

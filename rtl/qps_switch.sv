@@ -140,13 +140,13 @@ module qps_switch
   logic              [      NPORTS-1:0]      egress_drained;
   logic              [      NPORTS-1:0]      egress_stalled;
   logic              [      NPORTS-1:0][7:0] bridge_bus;
-  logic              [      NPORTS-1:0][9:0] status_event;
+  logic              [      NPORTS-1:0][QPS_STATUS_EVENTS-1:0] status_event;
   logic              [      NPORTS-1:0][4:0] report_enable;
-  logic              [      NPORTS-1:0][3:0] error_detected;
-  logic              [      NPORTS-1:0][7:0] error_set;
-  logic              [      NPORTS-1:0]      system_error_sent;
+  logic              [      NPORTS-1:0]      system_error_rx;
   logic              [      NPORTS-1:0]      poison_drop;
   logic                                      switch_reset;
+  logic                                      bridge_reset;
+  logic              [      NPORTS-1:0]      fc_limit_valid_vec;
   logic                                      rst_n_datapath;
   qps_intx_evt_t                             intx_evt          [NPORTS];
 
@@ -157,7 +157,7 @@ module qps_switch
       .clear(1'b0),
       .rst_n_sync(rst_n_core)
   );
-  // Hot reset of the switch resets the datapath; sticky registers keep their state
+  // Reset the datapath on a hot reset of the switch, sticky registers keep their state
 
   qps_reset_sync u_datapath_reset_sync (
       .clk(clk),
@@ -166,74 +166,7 @@ module qps_switch
       .rst_n_sync(rst_n_datapath)
   );
 
-  // Status bits of each bridge set by containment
-  localparam int unsigned EvTargetAbort = 4;
-  localparam int unsigned EvSystemError = 5;
-  localparam int unsigned EvParity = 6;
-  localparam int unsigned EvSecTargetAbort = 7;
-  localparam int unsigned EvSecSystemError = 8;
-  localparam int unsigned EvSecParity = 9;
-  localparam logic [7:0] MsgErrNonfatal = 8'h31;
-  localparam logic [7:0] MsgErrFatal = 8'h33;
-
-  always_comb begin
-    status_event = '0;
-    for (int b = 0; b < NPORTS; b++) begin
-      status_event[b][3:0] = error_detected[b];
-      status_event[b][EvSystemError] = system_error_sent[b];
-    end
-
-    // Set Signaled Target Abort on the side of the routing bridge where the requester is
-    for (int p = 0; p < NPORTS; p++) begin
-      if (ingress_gen[p].valid && ingress_gen[p].status == QPS_CPL_CA
-          && 32'(ingress_gen[p].bridge) < NPORTS) begin
-        if ((ingress_gen[p].bridge == '0) ? (p == 0) : (32'(ingress_gen[p].bridge) != p))
-          status_event[ingress_gen[p].bridge][EvTargetAbort] = 1'b1;
-        else status_event[ingress_gen[p].bridge][EvSecTargetAbort] = 1'b1;
-      end
-    end
-
-    // Set Received System Error for ERR_NONFATAL or ERR_FATAL from a downstream device
-    for (int p = 1; p < NPORTS; p++) begin
-      if (route_req[p].valid && qps_hdr_is_msg(
-              route_req[p].hdr
-          ) && qps_hdr_type(
-              route_req[p].hdr
-          ) [2:0] == 3'b000 && (qps_hdr_dw(
-              route_req[p].hdr, 1
-          ) [7:0] == MsgErrNonfatal || qps_hdr_dw(
-              route_req[p].hdr, 1
-          ) [7:0] == MsgErrFatal)) begin
-        status_event[p][EvSecSystemError] = 1'b1;
-      end
-    end
-
-    // Set Detected Parity Error for a poisoned TLP in the bridge of its port
-    for (int p = 0; p < NPORTS; p++) begin
-      if (ingress_log[p].valid && ingress_log[p].reason == QPS_RSN_POISONED) begin
-        if (p == 0) status_event[p][EvParity] = 1'b1;
-        else status_event[p][EvSecParity] = 1'b1;
-      end
-    end
-  end
-
-  // Requests answered by a routing rule set the error kind of the bridge that routed them
-  localparam int unsigned KindUnsupported = 2;
-  localparam int unsigned KindAccess = 4;
-
-  always_comb begin
-    error_set = '0;
-    for (int p = 0; p < NPORTS; p++) begin
-      if (ingress_gen[p].valid && 32'(ingress_gen[p].bridge) < NPORTS) begin
-        if (ingress_gen[p].status == QPS_CPL_UR)
-          error_set[ingress_gen[p].bridge][KindUnsupported] = 1'b1;
-        if (ingress_gen[p].status == QPS_CPL_CA)
-          error_set[ingress_gen[p].bridge][KindAccess] = 1'b1;
-      end
-    end
-  end
-
-  // Map the upstream port to index 0; every output is low while rst_n is asserted
+  // Map the upstream port to index 0, holding the control outputs low while rst_n is asserted
   assign rx_valid[0] = up_rx_valid;
   assign rx_sop[0] = up_rx_sop;
   assign rx_eop[0] = up_rx_eop;
@@ -241,17 +174,17 @@ module qps_switch
   assign rx_data[0] = up_rx_data;
   assign rx_dwords[0] = up_rx_dwords;
   assign tx_ready[0] = up_tx_ready;
-  assign up_tx_valid = rst_n_core ? tx_valid[0] : '0;
-  assign up_tx_sop = rst_n_core ? tx_sop[0] : '0;
-  assign up_tx_eop = rst_n_core ? tx_eop[0] : '0;
-  assign up_tx_nullify = rst_n_core ? tx_nullify[0] : '0;
-  assign up_tx_data = rst_n_core ? tx_data[0] : '0;
-  assign up_tx_dwords = rst_n_core ? tx_dwords[0] : '0;
+  assign up_tx_valid = rst_n_core && tx_valid[0];
+  assign up_tx_sop = rst_n_core && tx_sop[0];
+  assign up_tx_eop = rst_n_core && tx_eop[0];
+  assign up_tx_nullify = rst_n_core && tx_nullify[0];
+  assign up_tx_data = tx_data[0];
+  assign up_tx_dwords = tx_dwords[0];
   assign link_up[0] = up_link_up;
   assign link_speed[0] = up_link_speed;
   assign link_width[0] = up_link_width;
-  assign up_fc_valid = rst_n_core ? fc_valid[0] : '0;
-  assign up_fc_adv = rst_n_core ? fc_adv[0] : '0;
+  assign up_fc_valid = rst_n_core && fc_valid[0];
+  assign up_fc_adv = fc_adv[0];
   assign fc_limit[0] = up_fc_limit;
   assign fc_inf[0] = up_fc_inf;
   assign fc_limit_valid[0] = up_fc_limit_valid;
@@ -265,22 +198,26 @@ module qps_switch
     assign rx_data[k+1] = 512'(dn_rx_data[k]);
     assign rx_dwords[k+1] = dn_rx_dwords[k];
     assign tx_ready[k+1] = dn_tx_ready[k];
-    assign dn_tx_valid[k] = rst_n_core ? tx_valid[k+1] : '0;
-    assign dn_tx_sop[k] = rst_n_core ? tx_sop[k+1] : '0;
-    assign dn_tx_eop[k] = rst_n_core ? tx_eop[k+1] : '0;
-    assign dn_tx_nullify[k] = rst_n_core ? tx_nullify[k+1] : '0;
-    assign dn_tx_data[k] = rst_n_core ? tx_data[k+1][DW-1:0] : '0;
-    assign dn_tx_dwords[k] = rst_n_core ? tx_dwords[k+1] : '0;
+    assign dn_tx_valid[k] = rst_n_core && tx_valid[k+1];
+    assign dn_tx_sop[k] = rst_n_core && tx_sop[k+1];
+    assign dn_tx_eop[k] = rst_n_core && tx_eop[k+1];
+    assign dn_tx_nullify[k] = rst_n_core && tx_nullify[k+1];
+    assign dn_tx_data[k] = tx_data[k+1][DW-1:0];
+    assign dn_tx_dwords[k] = tx_dwords[k+1];
     assign link_up[k+1] = dn_link_up[k];
     assign link_speed[k+1] = dn_link_speed[k];
     assign link_width[k+1] = dn_link_width[k];
-    assign dn_fc_valid[k] = rst_n_core ? fc_valid[k+1] : '0;
-    assign dn_fc_adv[k] = rst_n_core ? fc_adv[k+1] : '0;
+    assign dn_fc_valid[k] = rst_n_core && fc_valid[k+1];
+    assign dn_fc_adv[k] = fc_adv[k+1];
     assign fc_limit[k+1] = dn_fc_limit[k];
     assign fc_inf[k+1] = dn_fc_inf[k];
     assign fc_limit_valid[k+1] = dn_fc_limit_valid[k];
-    assign dn_link_disable[k] = rst_n_core ? link_disable[k+1] : '0;
-    assign dn_hot_reset[k] = rst_n_core ? hot_reset[k+1] : '0;
+    assign dn_link_disable[k] = rst_n_core && link_disable[k+1];
+    assign dn_hot_reset[k] = rst_n_core && hot_reset[k+1];
+  end
+
+  for (genvar p = 0; p < NPORTS; p++) begin : g_fc_limit_valid
+    assign fc_limit_valid_vec[p] = fc_limit_valid[p];
   end
 
   // Steer header reads and releases from each reader to each store
@@ -309,7 +246,8 @@ module qps_switch
         .snap(snap),
         .port_open(port_open),
         .route_req(route_req[p]),
-        .route_rsp(route_rsp[p])
+        .route_rsp(route_rsp[p]),
+        .system_error(system_error_rx[p])
     );
 
     qps_ingress #(
@@ -458,6 +396,7 @@ module qps_switch
   ) u_config (
       .clk(clk),
       .rst_n(rst_n_core),
+      .bridge_reset(bridge_reset),
       .cfg_req(cfg_req[0]),
       .gen_req(config_gen),
       .gen_req_ready(config_gen_ready),
@@ -491,6 +430,7 @@ module qps_switch
       .reg_req(reg_req),
       .reg_rdata(reg_rdata),
       .link_up(link_up),
+      .fc_limit_valid(fc_limit_valid_vec),
       .secondary_reset(secondary_reset),
       .link_disable_req(link_disable_req),
       .ingress_quiescent(ingress_quiescent),
@@ -503,12 +443,13 @@ module qps_switch
       .hot_reset(hot_reset),
       .msg_req(contain_msg),
       .msg_req_ready(contain_msg_ready),
+      .answer_req(ingress_gen),
+      .system_error_rx(system_error_rx),
       .report_enable(report_enable),
-      .error_set(error_set),
-      .error_detected(error_detected),
-      .system_error_sent(system_error_sent),
+      .status_event(status_event),
       .poison_drop(poison_drop),
-      .switch_reset(switch_reset)
+      .switch_reset(switch_reset),
+      .bridge_reset(bridge_reset)
   );
 
 `ifndef SYNTHESIS

@@ -37,6 +37,7 @@ module qps_tb_config_env
   } category_e;
 
   logic rst_n;
+  logic bridge_reset;
   qps_cfg_req_t cfg_req;
   qps_gen_req_t gen_req;
   logic gen_req_ready;
@@ -64,6 +65,7 @@ module qps_tb_config_env
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
+      .bridge_reset(bridge_reset),
       .cfg_req(cfg_req),
       .gen_req(gen_req),
       .gen_req_ready(gen_req_ready),
@@ -477,6 +479,7 @@ module qps_tb_config_env
     for (int dw = 0; dw < DWORDS; dw++) contain_regs[b][dw] = $urandom;
 
     rst_n = 1'b0;
+    bridge_reset = 1'b0;
     cfg_req = '0;
     cfg_bus = '0;
     buffer_allocated = 11'($urandom_range(0, 1024));
@@ -502,8 +505,22 @@ module qps_tb_config_env
     // Reset values with every link down
     @(negedge clk);
     check_snapshot("after reset");
+
+    // Downstream links and a status event before the upstream link is up are no hot reset
     link_up = '1;
+    link_up[0] = 1'b0;
     for (int b = 1; b < NPORTS; b++) value[b]['h58/4][24] = 1'b1;
+    begin
+      int b = $urandom_range(0, NPORTS - 1);
+      status_event[b][QPS_EV_UNSUPPORTED] = 1'b1;
+      status_event[b][QPS_EV_NONFATAL] = 1'b1;
+      value[b]['h48/4][16+QPS_EV_UNSUPPORTED] = 1'b1;
+      value[b]['h48/4][16+QPS_EV_NONFATAL] = 1'b1;
+    end
+    @(negedge clk);
+    status_event = '0;
+    repeat (2) @(negedge clk);
+    link_up[0] = 1'b1;
     @(negedge clk);
 
     completed = 0;
@@ -516,6 +533,19 @@ module qps_tb_config_env
     reset_at = 2 * ACCESSES / 3;
     watchdog = 0;
     cycle = 0;
+
+    // Read Device Status and Slot Status of every bridge first
+    for (int b = 0; b < NPORTS; b++) begin
+      for (int i = 0; i < 2; i++) begin
+        issue_request();
+        outstanding[$].bridge = QPS_PORT_W'(b);
+        outstanding[$].write = 1'b0;
+        outstanding[$].reg_dw = (i == 0) ? 10'h012 : 10'h016;
+        cfg_req = outstanding[$];
+        @(negedge clk);
+      end
+    end
+    cfg_req = '0;
 
     while (completed < ACCESSES) begin
       bit accepted;
@@ -534,6 +564,7 @@ module qps_tb_config_env
         hot_reset_at = completed + ACCESSES / 8;
         $display("config %s: hot reset with %0d accesses in flight", NAME, outstanding.size());
         link_up[0] = 1'b0;
+        bridge_reset = 1'b1;
         gen_req_ready = 1'b0;
         cfg_req = '0;
         flush();
@@ -547,6 +578,7 @@ module qps_tb_config_env
           if (i > 0) check_snapshot("during a hot reset");
         end
         link_up[0] = 1'b1;
+        bridge_reset = 1'b0;
         issue_request();
         @(negedge clk);
         cfg_req = '0;

@@ -59,6 +59,8 @@ module qps_tb_contain_env
     bit          stall_q;
     bit          pending[KINDS];
     int unsigned pending_since[KINDS];
+    bit          gone;
+    bit          gone_prev;
   } bridge_t;
 
   logic rst_n;
@@ -67,6 +69,7 @@ module qps_tb_contain_env
   qps_reg_req_t reg_req;
   logic [31:0] reg_rdata;
   logic [NPORTS-1:0] link_up;
+  logic [NPORTS-1:0] fc_limit_valid;
   logic [NPORTS-1:0] secondary_reset;
   logic [NPORTS-1:0] link_disable_req;
   logic [NPORTS-1:0] ingress_quiescent;
@@ -80,11 +83,14 @@ module qps_tb_contain_env
   qps_msg_req_t msg_req;
   logic msg_req_ready;
   logic [NPORTS-1:0][4:0] report_enable;
-  logic [NPORTS-1:0][7:0] error_set;
+  qps_gen_req_t answer_req[NPORTS];
+  logic [NPORTS-1:0] system_error_rx;
+  logic [NPORTS-1:0][QPS_STATUS_EVENTS-1:0] status_event;
   logic [NPORTS-1:0][3:0] error_detected;
   logic [NPORTS-1:0] system_error_sent;
   logic [NPORTS-1:0] poison_drop;
   logic switch_reset;
+  logic bridge_reset;
 
   // Inputs as the design sees them, changed just after each rising edge
   logic rst_n_q;
@@ -93,6 +99,7 @@ module qps_tb_contain_env
   qps_log_rec_t egress_log_q[NPORTS];
   qps_reg_req_t reg_req_q;
   logic [NPORTS-1:0] link_up_q;
+  logic [NPORTS-1:0] fc_limit_valid_q;
   logic [NPORTS-1:0] secondary_reset_q;
   logic [NPORTS-1:0] link_disable_req_q;
   logic [NPORTS-1:0] ingress_quiescent_q;
@@ -100,7 +107,8 @@ module qps_tb_contain_env
   logic [NPORTS-1:0] egress_stalled_q;
   logic msg_req_ready_q;
   logic [NPORTS-1:0][4:0] report_enable_q;
-  logic [NPORTS-1:0][7:0] error_set_q;
+  qps_gen_req_t answer_req_q[NPORTS];
+  logic [NPORTS-1:0] system_error_rx_q;
 
   always @(posedge clk) begin
     #1;
@@ -109,6 +117,7 @@ module qps_tb_contain_env
     egress_log_q = egress_log;
     reg_req_q = reg_req;
     link_up_q = link_up;
+    fc_limit_valid_q = fc_limit_valid;
     secondary_reset_q = secondary_reset;
     link_disable_req_q = link_disable_req;
     ingress_quiescent_q = ingress_quiescent;
@@ -116,7 +125,16 @@ module qps_tb_contain_env
     egress_stalled_q = egress_stalled;
     msg_req_ready_q = msg_req_ready;
     report_enable_q = report_enable;
-    error_set_q = error_set;
+    answer_req_q = answer_req;
+    system_error_rx_q = system_error_rx;
+  end
+
+  // Split the status events the way the bridges use them
+  always_comb begin
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      error_detected[p] = status_event[p][QPS_EV_UNSUPPORTED:QPS_EV_CORRECTABLE];
+      system_error_sent[p] = status_event[p][QPS_EV_SYSTEM_ERROR];
+    end
   end
 
   // Assert reset at once, release it at a rising edge
@@ -132,6 +150,7 @@ module qps_tb_contain_env
       .reg_req(reg_req_q),
       .reg_rdata(reg_rdata),
       .link_up(link_up_q),
+      .fc_limit_valid(fc_limit_valid_q),
       .secondary_reset(secondary_reset_q),
       .link_disable_req(link_disable_req_q),
       .ingress_quiescent(ingress_quiescent_q),
@@ -144,12 +163,13 @@ module qps_tb_contain_env
       .hot_reset(hot_reset),
       .msg_req(msg_req),
       .msg_req_ready(msg_req_ready_q),
+      .answer_req(answer_req_q),
+      .system_error_rx(system_error_rx_q),
       .report_enable(report_enable_q),
-      .error_set(error_set_q),
-      .error_detected(error_detected),
-      .system_error_sent(system_error_sent),
+      .status_event(status_event),
       .poison_drop(poison_drop),
-      .switch_reset(switch_reset)
+      .switch_reset(switch_reset),
+      .bridge_reset(bridge_reset)
   );
 
   // Testbench state
@@ -167,6 +187,8 @@ module qps_tb_contain_env
   int unsigned                    held_port      [RECORDS];
   qps_log_rec_t                   held_rec       [RECORDS];
   logic         [NPORTS-1:0][7:0] held_error_set;
+  logic         [NPORTS-1:0][QPS_STATUS_EVENTS-1:0] expected_status;
+  int unsigned                    status_events;
   bit                             prev_msg_valid;
   bit                             prev_msg_taken;
   bit                             prev_fc_enable [ NPORTS];
@@ -278,12 +300,15 @@ module qps_tb_contain_env
       bridges[p].surprise_q = 1'b0;
       bridges[p].stall_q = 1'b0;
       for (int unsigned k = 0; k < KINDS; k++) bridges[p].pending[k] = 1'b0;
+      bridges[p].gone = 1'b0;
+      bridges[p].gone_prev = 1'b0;
       steady[p] = 0;
       prev_fc_enable[p] = 1'b0;
       recent_records[p] = 0;
     end
     for (int unsigned i = 0; i < RECORDS; i++) held_valid[i] = 1'b0;
     held_error_set = '0;
+    expected_status = '0;
     switch_count = 0;
     upstream_hold = 1'b0;
     rdata_known = 1'b0;
@@ -301,14 +326,18 @@ module qps_tb_contain_env
     end
     reg_req <= '0;
     link_up <= '0;
+    fc_limit_valid <= '0;
     secondary_reset <= '0;
     link_disable_req <= '0;
     ingress_quiescent <= '1;
     egress_drained <= '1;
     egress_stalled <= '0;
     msg_req_ready <= 1'b1;
-    error_set <= '0;
-    for (int unsigned p = 0; p < NPORTS; p++) report_enable[p] <= 5'($urandom);
+    system_error_rx <= '0;
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      answer_req[p] <= '0;
+      report_enable[p] <= 5'($urandom);
+    end
   endtask
 
   // Compare the outputs of this cycle with the model
@@ -316,6 +345,7 @@ module qps_tb_contain_env
     check(!rdata_known || ((reg_rdata ^ expected_rdata) & rdata_mask) == 0, $sformatf(
           "register read %h, expected %h", reg_rdata, expected_rdata));
     check(switch_reset == (switch_count != 0), "switch_reset");
+    check(bridge_reset == (switch_count != 0 || upstream_hold), "bridge_reset");
     for (int unsigned p = 0; p < NPORTS; p++) begin
       bit down = p != 0;
       bridge_t b = bridges[p];
@@ -340,6 +370,13 @@ module qps_tb_contain_env
       if (steady[p] >= REOPEN_BOUND && !b.contained && !switch_reset)
         check(fc_enable[p], $sformatf("port %0d did not reopen", p));
       check(!fc_enable[p] || !switch_reset, "credits enabled in a switch reset");
+
+      // Status events of answers, error messages and poisoned records, one cycle later
+      for (int unsigned e = QPS_EV_TARGET_ABORT; e < QPS_STATUS_EVENTS; e++) begin
+        if (e == QPS_EV_SYSTEM_ERROR) continue;
+        check(status_event[p][e] == expected_status[p][e], $sformatf(
+              "status event %0d of bridge %0d is %b", e, p, status_event[p][e]));
+      end
     end
   endtask
 
@@ -426,6 +463,11 @@ module qps_tb_contain_env
         b.contained = 1'b0;
         b.trigger   = '0;
       end
+
+      // The old link must be seen down after a close before the port reopens
+      b.gone_prev = b.gone;
+      if (fall || latch || switch_count != 0) b.gone = 1'b0;
+      else if (!link && !fc_limit_valid_q[p]) b.gone = 1'b1;
 
       // Link history for surprise detection
       if (rise) b.clean = quiet;
@@ -522,7 +564,27 @@ module qps_tb_contain_env
       held_valid[i] = held_rec[i].valid;
       held_port[i]  = log_port_of(i);
     end
-    held_error_set = error_set_q;
+
+    // Error kinds and status events of the answers of this cycle
+    held_error_set = '0;
+    expected_status = '0;
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      qps_gen_req_t answer = answer_req_q[p];
+      int unsigned bridge = answer.bridge;
+      if (answer.valid && bridge < NPORTS) begin
+        if (answer.status == QPS_CPL_UR) held_error_set[bridge][2] = 1'b1;
+        if (answer.status == QPS_CPL_CA) begin
+          bit primary = (bridge == 0) ? (p == 0) : (bridge != p);
+          held_error_set[bridge][4] = 1'b1;
+          expected_status[bridge][primary ? QPS_EV_TARGET_ABORT : QPS_EV_SEC_TARGET_ABORT] = 1'b1;
+        end
+      end
+      if (p != 0 && system_error_rx_q[p]) expected_status[p][QPS_EV_SEC_SYSTEM_ERROR] = 1'b1;
+      if (ingress_log_q[p].valid && ingress_log_q[p].reason == QPS_RSN_POISONED)
+        expected_status[p][(p == 0) ? QPS_EV_PARITY : QPS_EV_SEC_PARITY] = 1'b1;
+    end
+    for (int unsigned p = 0; p < NPORTS; p++)
+      if (expected_status[p] != '0) status_events++;
   endtask
 
   // Check the error messages against the pending kinds
@@ -652,7 +714,24 @@ module qps_tb_contain_env
         pulse[p] = 1'b1;
       end
       if ($urandom_range(0, 3000) == 0) report_enable[p] <= 5'($urandom);
-      error_set[p] <= ($urandom_range(0, 200) == 0) ? 8'(1 << $urandom_range(2, 4)) : 8'h0;
+
+      // Partner credits follow the link a few cycles late in both directions
+      if (link_up_q[p]) fc_limit_valid[p] <= fc_limit_valid_q[p] || $urandom_range(0, 2) == 0;
+      else fc_limit_valid[p] <= fc_limit_valid_q[p] && $urandom_range(0, 2) == 0;
+
+      // Answers of routing rules and error messages from devices
+      begin
+        qps_gen_req_t answer = '0;
+        if ($urandom_range(0, 60) == 0) begin
+          answer.valid = 1'b1;
+          answer.status = ($urandom_range(0, 1) != 0) ? QPS_CPL_UR : QPS_CPL_CA;
+          if ($urandom_range(0, 9) == 0) answer.status = QPS_CPL_SC;
+          answer.bridge = QPS_PORT_W'($urandom_range(0, NPORTS - 1));
+          if ($urandom_range(0, 19) == 0) answer.bridge = 3'd7;
+        end
+        answer_req[p] <= answer;
+      end
+      system_error_rx[p] <= $urandom_range(0, 150) == 0;
     end
     msg_req_ready <= $urandom_range(0, 2) != 0;
 
@@ -714,6 +793,7 @@ module qps_tb_contain_env
     surprises = 0;
     messages = 0;
     full_seen = 0;
+    status_events = 0;
     prev_link0 = 1'b0;
     cycle = 0;
     rst_n = 1'b0;
@@ -749,7 +829,9 @@ module qps_tb_contain_env
       for (int unsigned p = 0; p < NPORTS; p++) link_fell[p] = !link_up_q[p] && bridges[p].link_q;
       step_model();
       for (int unsigned p = 0; p < NPORTS; p++) begin
-        if (ingress_quiescent_q[p] && egress_drained_q[p] && !bridges[p].contained) steady[p]++;
+        if (ingress_quiescent_q[p] && egress_drained_q[p] && !bridges[p].contained &&
+            bridges[p].gone_prev)
+          steady[p]++;
         else steady[p] = 0;
         if (link_fell[p]) steady[p] = 0;
         if (switch_count != 0) steady[p] = 0;
@@ -761,6 +843,7 @@ module qps_tb_contain_env
     for (int unsigned p = 0; p < NPORTS; p++)
       for (int unsigned k = 0; k < KINDS; k++)
         check(!bridges[p].pending[k], $sformatf("message of port %0d kind %0d still owed", p, k));
+    check(status_events > 100, $sformatf("only %0d status events", status_events));
     check(containments > 20 && releases > 5 && surprises > 0 && messages > 20 && full_seen > 0,
           $sformatf(
           "too little activity: %0d containments, %0d releases, %0d surprises, %0d messages",

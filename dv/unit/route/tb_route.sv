@@ -49,6 +49,9 @@ module qps_tb_route;
   qps_route_req_t route_req;
   qps_route_rsp_t storage_rsp[STORAGE_PORTS];
   qps_route_rsp_t accel_rsp[ACCEL_PORTS];
+  logic [STORAGE_PORTS-1:0] storage_system_error;
+  logic [ACCEL_PORTS-1:0] accel_system_error;
+  int unsigned system_errors;
 
   int unsigned passed;
   int unsigned failed;
@@ -71,7 +74,8 @@ module qps_tb_route;
         .snap(snap),
         .port_open(port_open),
         .route_req(route_req),
-        .route_rsp(storage_rsp[p])
+        .route_rsp(storage_rsp[p]),
+        .system_error(storage_system_error[p])
     );
   end
 
@@ -85,7 +89,8 @@ module qps_tb_route;
         .snap(snap),
         .port_open(port_open[ACCEL_PORTS-1:0]),
         .route_req(route_req),
-        .route_rsp(accel_rsp[p])
+        .route_rsp(accel_rsp[p]),
+        .system_error(accel_system_error[p])
     );
   end
 
@@ -287,6 +292,7 @@ module qps_tb_route;
       else if (port != 0 && code >= 8'h20 && code <= 8'h27) begin
         dst = 0;
         outcome = O_PORT;
+        r.intx = 1'b1;
       end
     end
 
@@ -534,6 +540,27 @@ module qps_tb_route;
     coverage[build][c]++;
   endfunction
 
+  // ERR_NONFATAL or ERR_FATAL routed to the root complex from a downstream port
+  function automatic bit ref_system_error(int port, qps_route_req_t req);
+    logic [31:0] dw0 = header_dw(req.hdr, 0);
+    logic [31:0] dw1 = header_dw(req.hdr, 1);
+    return req.valid && port != 0 && dw0[31:29] inside {3'b001, 3'b011} && dw0[28:24] == 5'b10000
+        && dw1[7:0] inside {8'h31, 8'h33};
+  endfunction
+
+  function automatic void check_system_error(string name, int port, logic actual,
+                                             qps_route_req_t req);
+    bit expected = ref_system_error(port, req);
+    if (actual === expected) passed++;
+    else begin
+      failed++;
+      if (failed <= 20)
+        $display("FAIL %s port %0d cycle %0d: system_error %b, expected %b, hdr %h", name, port,
+                 cycle, actual, expected, req.hdr);
+    end
+    if (expected) system_errors++;
+  endfunction
+
   function automatic void check_one(string name, int build, qps_cfg_t cfg, int port,
                                     qps_route_rsp_t actual, qps_route_req_t req, qps_snap_t s,
                                     logic [4:0] open);
@@ -575,6 +602,7 @@ module qps_tb_route;
 
     passed = 0;
     failed = 0;
+    system_errors = 0;
     for (int i = 0; i < HISTORY; i++) begin
       req_history[i]  = '0;
       snap_history[i] = '0;
@@ -598,12 +626,16 @@ module qps_tb_route;
         int unsigned open_slot;
         back = (cycle - 3) % HISTORY;
         open_slot = (cycle - 1) % HISTORY;
-        for (int p = 0; p < STORAGE_PORTS; p++)
-        check_one("storage", 0, QPS_CFG_STORAGE, p, storage_rsp[p], req_history[back],
-                  snap_history[back], open_history[open_slot]);
-        for (int p = 0; p < ACCEL_PORTS; p++)
-        check_one("accel", 1, QPS_CFG_ACCEL, p, accel_rsp[p], req_history[back], snap_history[back],
-                  open_history[open_slot]);
+        for (int p = 0; p < STORAGE_PORTS; p++) begin
+          check_one("storage", 0, QPS_CFG_STORAGE, p, storage_rsp[p], req_history[back],
+                    snap_history[back], open_history[open_slot]);
+          check_system_error("storage", p, storage_system_error[p], req_history[back]);
+        end
+        for (int p = 0; p < ACCEL_PORTS; p++) begin
+          check_one("accel", 1, QPS_CFG_ACCEL, p, accel_rsp[p], req_history[back],
+                    snap_history[back], open_history[open_slot]);
+          check_system_error("accel", p, accel_system_error[p], req_history[back]);
+        end
       end
 
       // Reset in mid-traffic drops the requests in flight
@@ -665,6 +697,11 @@ module qps_tb_route;
       end
     end
 
+    $display("route: %0d error messages that set Received System Error", system_errors);
+    if (system_errors == 0) begin
+      failed++;
+      $display("FAIL no ERR_NONFATAL or ERR_FATAL from a downstream port");
+    end
     $display("route: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "route: failures");
     $finish;
