@@ -155,6 +155,9 @@ Beats
 -----
 
 A TLP starts at byte 0 of its first beat, and a beat carries at most one TLP.
+The data outputs of a port (tx_data, tx_dwords, and fc_adv) are undefined
+while their valid (tx_valid, fc_valid) is low, so a receiver must not sample
+them then.
 Byte 0 of the TLP (Fmt and Type) is in bits 7:0. Every beat except the eop
 beat carries W/32 dwords, where W is the beat width of the port. The dwords
 field counts the valid dwords of the eop beat, and bits above them are
@@ -1125,19 +1128,29 @@ INTx aggregation
 ----------------
 
 Each downstream port k has four virtual wires A to D. An Assert_INTx or
-Deassert_INTx message from port k sets or clears its wire when the message
-reaches the head of the posted path from port k to the upstream port, so it
-takes effect after every posted TLP that port k sent upstream before it. Wire
-i of port k (0 for A) drives upstream wire (i + k - 1) mod 4. The bridge of
-port k adds its own INTA on upstream wire (k - 1) mod 4. Each upstream wire is
+Deassert_INTx message received on port k is queued on the posted path from
+port k to the upstream port like any posted TLP, but it is never transmitted
+upstream. It is consumed when it reaches the head of that path, without
+upstream credits and without a record, so it takes effect after every posted
+TLP that port k sent upstream before it and never passes them. Consuming it
+sets (Assert_INTx) or clears (Deassert_INTx) the named wire of port k. Wire
+i of port k (0 for A) drives upstream wire (i + k - 1) mod 4, which is the
+swizzle by the bridge's device number k - 1. The bridge of port k adds its own
+INTA on upstream wire (k - 1) mod 4 (see Bridge events). Each upstream wire is
 the OR of everything that drives it, and on every change the switch sends
 Assert_INTx or Deassert_INTx for that wire to the upstream port. Messages for
-one wire alternate strictly, and the order between wires changing in the same
-cycle is free.
+one wire alternate strictly, a wire that changes and changes back before its
+message is built may send nothing, and the order between wires that change in
+the same cycle is free.
 
-From a link-down or containment of port k until the port reopens, its four
-wires are held clear, and Assert_INTx and Deassert_INTx messages from port k
-that reach the head of the posted path are consumed without a record.
+The wires of port k change only when a message of port k is consumed while the
+port is open. A link-down, a containment, Secondary Bus Reset or Link Disable
+of port k clears its four wires, and they stay clear until the port reopens.
+Messages of port k consumed while it is closed are ignored. Because a port
+reopens only when nothing it received is still held in the switch, every
+message queued before the close has been consumed and ignored by then. A hot
+reset of the switch clears the wires of every port and the sent state of
+every upstream wire, and no Deassert_INTx is sent for them.
 
 Bridge events
 -------------
@@ -1161,8 +1174,10 @@ domain alone.
 =======================  =========================================================================================
 Event                    Behaviour
 =======================  =========================================================================================
-rst_n asserted           Every output goes low at once and stays low while rst_n is low. Receive beats are
-                         ignored. Every TLP held in the switch is discarded without a record or completion.
+rst_n asserted           Every control output (tx_valid, tx_sop, tx_eop, tx_nullify, fc_valid, dn_link_disable,
+                         dn_hot_reset) goes low at once and stays low while rst_n is low. The data outputs are
+                         undefined. Receive beats are ignored. Every TLP held in the switch is discarded without a
+                         record or completion.
 rst_n released           Every register takes its reset value, sticky registers included. fc_valid rises on every
                          port within 128 cycles with the initial credits, and the DLLs rerun FC initialization.
                          A TLP whose sop arrives in the first cycle link_up is high is received normally.
@@ -1179,6 +1194,12 @@ Link Disable             In downstream bridge k, dn_link_disable of port k is as
 
 A configuration request in progress at rst_n or at the upstream link-down may
 or may not have taken effect, and it gets no completion.
+
+An upstream link that has not yet come up after rst_n is not a hot reset. The
+bridges take hardware events from the release of rst_n on, so a downstream
+link that comes up before the upstream link sets Data Link Layer State
+Changed, and an error or UR answer of that time sets its Device Status bits
+and its error status as usual.
 
 Concurrent events
 =================
