@@ -524,6 +524,13 @@ module qps_tb_tlp_gen_env
   task automatic run();
     int unsigned phase_reset;
     done = 1'b0;
+
+    // Give the asynchronous reset a falling edge before the first clock edge, whatever the
+    // random initial state
+    rst_n = 1'b1;
+    rst_n_q = 1'b1;
+    #1;
+    rst_n = 1'b0;
     @(negedge clk);
     void'($urandom(seed * 2 + (NPORTS == 5 ? 0 : 1)));
     done = 1'b0;

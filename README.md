@@ -113,7 +113,7 @@ The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
 | `unsupported` (both), `broadcast_slot_empty` (accelerator) | failing test | Per-reason record counters, the log head and Secondary Status bits read through configuration reads differ from the reference model after unsupported requests and broadcasts. No root cause is known yet. |
 | `config_read_data` (both) | failing test | After UR answers alone, the upstream bridge shows the MALFORMED error kind and Fatal Error Detected, which the model does not predict. |
 | `containment` (both) | failing test | The ingress writes the PORT_CLOSED record of a TLP that a closed egress abandoned before its tail, and it does not name that egress in the record (`closed_valid`, `closed_port`), so the record lands in the log of the receiving port. The containment unit routes such records by `closed_port`. The missing Data Link Layer State Changed had the bridge reset cause given for `config_regs`. |
-| `reset_mid_traffic` (both) | failing test | A UR answer given before the upstream link came up after rst_n left Device Status clear, because the bridges were held in reset while up_link_up was low (changed as for `config_regs`, not rerun). Two deliveries are missing after the reset, with no root cause known yet. |
+| `reset_mid_traffic` (both) | failing test | A UR answer given before the upstream link came up after rst_n left Device Status clear, because the bridges were held in reset while up_link_up was low (changed as for `config_regs`, not rerun). Two deliveries are missing after the reset, with no root cause known yet. The test also expects tx_data, tx_dwords and fc_adv to be low during rst_n, which the specification now leaves undefined, so the check is wrong and is to be dropped from the testbench. |
 | INTx aggregation | not built | The configuration side (wires per port, swizzle, own INTA, messages on each change, wires of a closed port held clear) is built and checked in the configuration unit testbench. Assert_INTx and Deassert_INTx messages are not yet taken from the head of the upstream posted path, so at the top level the configuration unit receives no INTx events. |
 | Containment tests at the top level | not built | Link-down during a cut-through write, a trigger during a drain, release with old posted TLPs, upstream link-down (hot reset), Secondary Bus Reset and Link Disable with the surprise trigger, and malformed or nullified tails toward a closed port have no top-level test yet, so DR-6, DR-7, DR-9, DR-11 and the upstream half of DR-10 are covered by unit testbenches and the Murphi models only. |
 | Murphi counterexample tests | not built | The four counterexamples in `doc/models.rst` are described as directed tests but not written yet. The reopen rule they led to (link_up and fc_limit_valid seen low since the close) is specified but not checked at the top level. |
