@@ -109,11 +109,11 @@ The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
 |---|---|---|
 | `throughput`, `throughput_pool_drained`, `slow_drive` (storage) | failing test | The throughput target is met, but TLPs from x4 drives leave the upstream port with idle beats between sop and eop. An x4 link delivers less than half a line per cycle, so starting an x8 egress after half the lines is too early. |
 | `throughput_pool_drained` (storage) | failing test | The upstream posted burst does not grow the upstream posted data credits above 256, so the case with the pool taken by an idle port is not reached yet. |
-| `config_regs` (storage) | failing test | Slot Status lacked Data Link Layer State Changed on ports whose link came up before the upstream link after rst_n, because the bridges were held in reset while up_link_up was low. The bridges are now reset only from an upstream link-down until the link is up again. The test has not been rerun since that change. |
-| `unsupported` (both), `broadcast_slot_empty` (accelerator) | failing test | Per-reason record counters, the log head and Secondary Status bits read through configuration reads differ from the reference model after unsupported requests and broadcasts. No root cause is known yet. |
-| `config_read_data` (both) | failing test | After UR answers alone, the upstream bridge shows the MALFORMED error kind and Fatal Error Detected, which the model does not predict. |
-| `containment` (both) | failing test | The ingress writes the PORT_CLOSED record of a TLP that a closed egress abandoned before its tail, and it does not name that egress in the record (`closed_valid`, `closed_port`), so the record lands in the log of the receiving port. The containment unit routes such records by `closed_port`. The missing Data Link Layer State Changed had the bridge reset cause given for `config_regs`. |
-| `reset_mid_traffic` (both) | failing test | A UR answer given before the upstream link came up after rst_n left Device Status clear, because the bridges were held in reset while up_link_up was low (changed as for `config_regs`, not rerun). Two deliveries are missing after the reset, with no root cause known yet. The test also expects tx_data, tx_dwords and fc_adv to be low during rst_n, which the specification now leaves undefined, so the check is wrong and is to be dropped from the testbench. |
+| `config_regs` (storage) | failing test | The switch sends Assert_INTC for the own INTA of a bridge a few cycles after the enabling configuration write takes effect and before its completion, which the specification allows, but the reference model expects the message only later and flags it. |
+| `unsupported`, `broadcast_slot_empty` (accelerator) | failing test | Per-reason record counters, the log head and Secondary Status bits read through configuration reads differ from the reference model after unsupported requests and broadcasts. No root cause is known yet. |
+| `config_read_data` (accelerator) | failing test | After UR answers alone, the upstream bridge shows the MALFORMED error kind and Fatal Error Detected, which the model does not predict. The storage build passes since the bridges are no longer reset while the upstream link is first down, and the accelerator build has not been rerun. |
+| `containment` (both) | failing test | The ingress writes the PORT_CLOSED record of a TLP that a closed egress abandoned before its tail, and it does not name that egress in the record (`closed_valid`, `closed_port`), so the record lands in the log of the receiving port. The containment unit routes such records by `closed_port`. |
+| `reset_mid_traffic` (both) | failing test | The test expects tx_data, tx_dwords and fc_adv to be low during rst_n, which the specification leaves undefined, so the check is wrong. |
 | INTx aggregation | not built | The configuration side (wires per port, swizzle, own INTA, messages on each change, wires of a closed port held clear) is built and checked in the configuration unit testbench. Assert_INTx and Deassert_INTx messages are not yet taken from the head of the upstream posted path, so at the top level the configuration unit receives no INTx events. |
 | Containment tests at the top level | not built | Link-down during a cut-through write, a trigger during a drain, release with old posted TLPs, upstream link-down (hot reset), Secondary Bus Reset and Link Disable with the surprise trigger, and malformed or nullified tails toward a closed port have no top-level test yet, so DR-6, DR-7, DR-9, DR-11 and the upstream half of DR-10 are covered by unit testbenches and the Murphi models only. |
 | Murphi counterexample tests | not built | The four counterexamples in `doc/models.rst` are described as directed tests but not written yet. The reopen rule they led to (link_up and fc_limit_valid seen low since the close) is specified but not checked at the top level. |
