@@ -42,6 +42,8 @@ module qps_config_interrupt
   msg_req_t msg_fields;
   logic msi_send;
   logic [QPS_PORT_W-1:0] msi_port;
+  logic [63:0] msi_address_sel;
+  logic [15:0] msi_data_sel;
 
   // Hold the wires of each downstream port, clear while the port is closed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -96,10 +98,14 @@ module qps_config_interrupt
   always_comb begin
     msi_send = 1'b0;
     msi_port = '0;
+    msi_address_sel = '0;
+    msi_data_sel = '0;
     for (int unsigned k = 1; k < NPORTS; k++) begin
       if (msi_choice[k] && bus_master[k] && bus_master[0]) begin
         msi_send = 1'b1;
         msi_port = QPS_PORT_W'(k);
+        msi_address_sel = msi_address[k];
+        msi_data_sel = msi_data[k];
       end
     end
   end
@@ -118,8 +124,8 @@ module qps_config_interrupt
       end else begin
         msg_fields.kind <= QPS_MSG_MSI;
         msg_fields.port <= msi_port;
-        msg_fields.address <= msi_address[msi_port];
-        msg_fields.data <= {16'h0000, msi_data[msi_port]};
+        msg_fields.address <= msi_address_sel;
+        msg_fields.data <= {16'h0000, msi_data_sel};
       end
     end
   end
