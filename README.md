@@ -113,11 +113,12 @@ The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
 |---|---|---|
 | `throughput`, `throughput_pool_drained`, `slow_drive` (storage) | failing test | The throughput target is met, but TLPs from x4 drives leave the upstream port with idle beats between sop and eop. An x4 link delivers less than half a line per cycle, so starting an x8 egress after half the lines is too early. |
 | `throughput_pool_drained` (storage) | failing test | The upstream posted burst does not grow the upstream posted data credits above 256, so the case with the pool taken by an idle port is not reached yet. |
-| `config_regs` (storage), `unsupported` (both), `broadcast_slot_empty` (accelerator) | failing test | Per-reason record counters, the log head and Secondary Status bits read through configuration reads differ from the reference model after unsupported requests and broadcasts. |
-| `config_read_data` (both) | failing test | After UR answers alone, the upstream bridge shows the MALFORMED error kind and Fatal Error Detected, which the model does not predict. |
-| `containment` (both) | failing test | A PORT_CLOSED record for a TLP routed toward an already closed port is written to the log of the port that received it instead of the closed port's log, and in the storage build Slot Status does not show Data Link Layer State Changed on some ports after the first link-up. |
-| `reset_mid_traffic` (both) | failing test | A UR answer in the first cycle after reset leaves Device Status clear, and two deliveries are missing after the reset. |
-| INTx aggregation | not built | Assert_INTx and Deassert_INTx messages are not yet taken from the head of the upstream posted path, so the configuration unit receives no INTx events. The rule that holds the wires of a closed port clear is in the specification only. |
+| `config_regs` (storage) | failing test | The switch sends Assert_INTC for the own INTA of a bridge a few cycles after the enabling configuration write takes effect and before its completion, which the specification allows, but the reference model expects the message only later and flags it. |
+| `unsupported`, `broadcast_slot_empty` (accelerator) | failing test | Per-reason record counters, the log head and Secondary Status bits read through configuration reads differ from the reference model after unsupported requests and broadcasts. No root cause is known yet. |
+| `config_read_data` (accelerator) | failing test | After UR answers alone, the upstream bridge shows the MALFORMED error kind and Fatal Error Detected, which the model does not predict. The storage build passes since the bridges are no longer reset while the upstream link is first down, and the accelerator build has not been rerun. |
+| `containment` (both) | failing test | The ingress writes the PORT_CLOSED record of a TLP that a closed egress abandoned before its tail, and it does not name that egress in the record (`closed_valid`, `closed_port`), so the record lands in the log of the receiving port. The containment unit routes such records by `closed_port`. |
+| `reset_mid_traffic` (both) | failing test | The test expects tx_data, tx_dwords and fc_adv to be low during rst_n, which the specification leaves undefined, so the check is wrong. |
+| INTx aggregation | not built | The configuration side (wires per port, swizzle, own INTA, messages on each change, wires of a closed port held clear) is built and checked in the configuration unit testbench. Assert_INTx and Deassert_INTx messages are not yet taken from the head of the upstream posted path, so at the top level the configuration unit receives no INTx events. |
 | `closed_port_record` (both), `containment_figures` (accelerator) | failing test | A posted TLP routed toward a port that is already closed is logged as PORT_CLOSED by the port that received it, not by the closed port. In `containment_figures` a record counter of bridge 1 differs from the model at the end, which is not yet isolated. |
 | `reopen_old_credits` (both) | failing test | After the release write the port reopens while its drive still has link_up high. The rule that link_up and fc_limit_valid must be seen low since the close is not kept, so credits of the old link can be counted on the new one. |
 | `close_reopen_pulse` (accelerator) | failing test | Link Disable set and cleared back to back with reads waiting fires the egress assertion that the port reopened before the egress drained. |
