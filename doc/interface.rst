@@ -727,6 +727,12 @@ applied after the receive checks and in this order:
    QPS_EGR_CTL_VEC is set is a violation. In the storage build those bits are
    fixed at 1, so every peer request that is not redirected is a violation.
 
+Source validation is applied before every routing rule. A TLP that fails it
+is a violation even where the routing tables would make it unsupported (for
+example a memory request to the port's own window), and no UR answer or
+UNSUPPORTED record is given for it. Redirect and egress control apply only to
+the peer requests and peer messages that routing finds.
+
 A violating non-posted request is answered with CA. A violating posted
 request, message or completion is dropped as ACCESS. Both set the ACCESS
 error kind of the port's bridge. Peer completions are not subject to egress
@@ -856,6 +862,19 @@ switch keeps these rules.
    completion stalled on completion credits.
 
 A non-posted request and a completion of one path have no order between them.
+
+The generator is one source at every egress, so the rules above hold between
+the TLPs it originates toward one port. They do not order the answers to
+different requests. An answer leaves after its request has been received
+completely, and answers to different requests can leave in any order, also
+when they go to the same requester port. An
+answer also has no order against TLPs that other sources send to the
+requester port, including completions for the requester's later requests.
+Local configuration completions are the exception, because they leave in the
+order of their requests (see Configuration accesses). On the upstream port,
+an answer leaves after every error message, INTx message and MSI write that
+the switch built before it (rule 4), except the completion of a local
+configuration write (rule 4b).
 "May pass" means the switch can let the TLP pass, and a checker must accept
 both orders. A checker flags only a pass that these rules forbid.
 
@@ -915,12 +934,23 @@ Order  Check             Reason     Failing TLP
 
 Every TLP except a nullified one is counted against credits, including a TLP
 that fails a check, and its credits are returned when it has been dropped.
+The credit type and count come from Fmt, Type and Length in dword 0 as
+received, even when the pair is not a legal one or the TLP is shorter than
+3 dwords. A Type of 01010 or 01011 counts as a completion, a Type of 10rrr or
+a Type of 00000 with Fmt bit 1 set counts as posted, and every other pair as
+non-posted. Data credits are ceil(Length / 4) when Fmt bit 1 is set (a Length
+of 0 means 1,024 dwords) and 0 otherwise. Dword 0 reads as 0 when the eop
+beat of a one-beat TLP has a dwords field of 0, so such a TLP takes one
+non-posted header credit.
 A malformed or overflowing request is dropped and is never answered.
 
 A TLP that is dropped gets exactly one log record, with the reason of the rule
 that dropped it. A poisoned TLP (EP set) that is not dropped is forwarded or
 answered as usual, with EP unchanged, and gets one log record of reason
-POISONED. The POISONED error kind is set for every poisoned TLP that reaches
+POISONED. A poisoned TLP that is later discarded toward a closed port gets two
+records, POISONED in the log of the port that received it and PORT_CLOSED in
+the log of the closed port, and a poisoned request that is answered because
+its port closed gets the POISONED record and the completion. The POISONED error kind is set for every poisoned TLP that reaches
 rule 6, whether or not it is dropped. A poisoned TLP also sets Detected Parity
 Error in the Status register of the upstream bridge when it is received on
 port 0, and in the Secondary Status register of bridge k when it is received
@@ -977,7 +1007,11 @@ Log
 A log record holds the reason, the source port (the port the TLP was received
 on, or 7 for a TLP the switch originated) and the header. A record is written
 to the log of the port that received the TLP, except that a PORT_CLOSED
-record is written to the log of the closed egress port.
+record is written to the log of the closed egress port. That holds also for a
+TLP that the closed egress gave up before its tail had arrived, whose record
+is written when the tail arrives, and for a TLP routed toward a port that was
+already closed. The SOURCE_PORT of a PORT_CLOSED record is still the port
+that received the TLP, or 7 for a TLP the switch originated.
 
 Each bridge counts its records per reason in QPS_REASON_COUNT and keeps up
 to four records in a FIFO, in the order the log accepts them. A record that
@@ -1024,7 +1058,11 @@ kind.
 
 On a trigger, CONTAINED and the trigger's TRIGGER bit are set, and the port
 closes. Triggers of the same cycle set their bits together. A trigger while
-the port is already contained changes only the error status.
+the port is already contained changes only the error status. TRIGGER keeps
+its value while the port is contained and is cleared by the write that
+releases the port, in the same cycle as CONTAINED, or by rst_n or a hot
+reset. When a trigger wins over a release write in the same cycle, TRIGGER
+shows the new trigger only.
 
 * Receive side. Every TLP whose sop beat arrives after T is dropped as
   CONTAINED, and so is a TLP open at T (rule 5 of the receive checks). An
@@ -1061,6 +1099,12 @@ dn_fc_valid rises in the same cycle (unless Link Disable or Secondary Bus
 Reset keeps the link off), with fc_adv at the initial credits of the port.
 The port is open again when link_up rises. A trigger in the cycle of the
 release write wins, and the port stays contained.
+
+The release write takes effect like any configuration write, so CONTAINED
+reads 0 before its completion's sop beat is sent. The reopen does not wait
+for that completion. dn_link_disable can fall, dn_fc_valid can rise and the
+port can be open again before or after the completion of the release write
+has left the switch, and a test must accept both orders.
 
 Closing a port
 --------------
