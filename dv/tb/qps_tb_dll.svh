@@ -36,6 +36,7 @@ class qps_rx_item;
   longint end_cycle;
   longint last_beat_cycle;
   longint truncate_cycle;
+  longint beat_cycles[$];
 
   function new(qps_tlp tlp);
     this.tlp = tlp;
@@ -377,6 +378,7 @@ class qps_dll_rx;
         current.truncate_cycle = current.last_beat_cycle + 65;
       end
       current.last_beat_cycle = qps_report::cycle;
+      current.beat_cycles.push_back(qps_report::cycle);
       link.vif.rx_valid <= 1'b1;
       link.vif.rx_sop <= beat.sop;
       link.vif.rx_eop <= beat.eop;
@@ -428,6 +430,12 @@ class qps_dll_tx;
   int frame_class;
   int frame_data_credits;
   bit frame_counted;
+
+  // Transmit valid low inside the frame, and whether the port was closed meanwhile
+  int frame_gap_cycles;
+  longint frame_first_gap;
+  longint frame_sop_cycle;
+  bit closed_seen;
 
   bit accepted_now;
   int delivered_count;
@@ -565,6 +573,9 @@ class qps_dll_tx;
       in_frame = 1'b1;
       frame_counted = 1'b0;
       bytes.delete();
+      frame_gap_cycles = 0;
+      frame_sop_cycle = qps_report::cycle;
+      closed_seen = 1'b0;
     end
     count = eop ? 4 * dwords : link.width_bytes;
     if (count > link.width_bytes || count < 0) count = link.width_bytes;
@@ -604,8 +615,20 @@ class qps_dll_tx;
   // One clock edge of the sink
   function void step(bit link_up_at_edge);
     bit changed = 1'b0;
+
+    // Count cycles without a beat inside a started TLP
+    if (in_frame && !frame_cut && link.vif.cb.tx_valid !== 1'b1) begin
+      if (frame_gap_cycles == 0) frame_first_gap = qps_report::cycle;
+      frame_gap_cycles++;
+    end
+
     accepted_now = link.vif.cb.tx_valid === 1'b1 && ready_now;
     if (accepted_now) take_beat(link_up_at_edge);
+
+    // Note a port that is not open while a TLP is in progress
+    if (!link.link_up || link.vif.cb.fc_valid !== 1'b1 ||
+        (link.downstream && (link.vif.cb.link_disable === 1'b1 || link.vif.cb.hot_reset === 1'b1)))
+      closed_seen = 1'b1;
 
     // Return credits after the round trip
     while (!hold_returns && returns.size() > 0 && returns[0].due <= qps_report::cycle) begin

@@ -260,6 +260,12 @@ class qps_env extends qps_port_listener;
   longint watchdog_limit;
   string test_name;
 
+  // Transmit gap check counts
+  int gap_checked;
+  int gap_excused_closed;
+  int gap_excused_rate;
+  int gap_failed;
+
   function new(virtual qps_ctrl_if ctrl, virtual qps_port_if vifs[NUM_PORTS]);
     this.ctrl = ctrl;
     sb = new(NUM_PORTS);
@@ -271,6 +277,7 @@ class qps_env extends qps_port_listener;
       int width_bytes = (p == 0) ? 64 : DOWN_BYTES;
       dll[p] = new(p, lanes, width_bytes, vifs[p], this);
       endpoint[p] = new(this, p);
+      sb.tx_of[p] = dll[p].tx;
     end
     in_reset = 1'b1;
     watchdog_limit = 2_000_000;
@@ -286,9 +293,59 @@ class qps_env extends qps_port_listener;
   endfunction
 
   virtual function void tx_delivered(int port, qps_tlp tlp);
-    void'(sb.observe(port, tlp));
+    check_gaps(port, sb.observe(port, tlp));
     if (port == 0 && cfg.claim(tlp)) return;
     endpoint[port].receive(tlp);
+  endfunction
+
+  // Did every beat of the source TLP arrive at least at the source link's negotiated rate
+  function bit source_kept_rate(int source, qps_rx_item rx);
+    real beats_per_cycle = dll[source].tx.line_rate() / (8.0 * dll[source].width_bytes);
+    for (int j = 0; j < rx.beat_cycles.size(); j++)
+    for (int k = j + 1; k < rx.beat_cycles.size(); k++)
+    if (real'(rx.beat_cycles[k] - rx.beat_cycles[j]) > $ceil(real'(k - j) / beats_per_cycle - 1e-6))
+      return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // A delivered TLP keeps its beats back to back while its port is open and its source keeps up
+  function void check_gaps(int port, qps_expect item);
+    qps_dll_tx tx = dll[port].tx;
+    gap_checked++;
+    if (tx.frame_gap_cycles == 0) return;
+    if (tx.closed_seen) begin
+      gap_excused_closed++;
+      return;
+    end
+    if (item != null && item.rx != null && item.ingress != null && item.source >= 0 &&
+        !source_kept_rate(item.source, item.rx)) begin
+      gap_excused_rate++;
+      return;
+    end
+    gap_failed++;
+    if (gap_failed <= 5)
+      qps_report::error($sformatf(
+                        "port %0d: transmit valid low for %0d cycles from cycle %0d inside a TLP started at %0d (%s), port open%s",
+                        port,
+                        tx.frame_gap_cycles,
+                        tx.frame_first_gap,
+                        tx.frame_sop_cycle,
+                        item == null ? "unmatched" : item.sprint(),
+                        (item != null && item.source >= 0) ?
+                            $sformatf(", source port %0d kept its rate", item.source) : ""
+                        ));
+    else qps_report::error($sformatf("port %0d: transmit gap inside a TLP", port));
+  endfunction
+
+  function void report_gaps();
+    qps_report::info($sformatf(
+                     "%s: transmit gaps: %0d TLPs delivered, %0d with gaps while the port closed, %0d with gaps behind a source below its rate, %0d failed",
+                     test_name,
+                     gap_checked,
+                     gap_excused_closed,
+                     gap_excused_rate,
+                     gap_failed
+                     ));
   endfunction
 
   virtual function void link_changed(int port, bit up);
@@ -377,7 +434,7 @@ class qps_env extends qps_port_listener;
   function bit quiet();
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (!dll[p].rx.idle() || !endpoint[p].idle()) return 1'b0;
-      if (dll[p].tx.in_frame) return 1'b0;
+      if (dll[p].tx.in_frame && !dll[p].tx.frame_cut) return 1'b0;
     end
     return 1'b1;
   endfunction

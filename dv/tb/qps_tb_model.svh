@@ -795,6 +795,7 @@ class qps_model extends qps_commit_hook;
       return;
     end
     item = new(port, tlp);
+    item.rx = rx;
 
     // Contained at sop
     if (port != 0 && trigger_cycle[port] >= 0 && rx.start_cycle > trigger_cycle[port]) begin
@@ -876,7 +877,7 @@ class qps_model extends qps_commit_hook;
       ROUTE_CONSUME:   item.add(nothing());
       ROUTE_LOCAL_CFG: local_config(item, port, tlp, result.port);
       ROUTE_BROADCAST: begin
-        broadcast(item, port, tlp);
+        broadcast(item, port, tlp, rx);
         return;
       end
       default: begin
@@ -977,7 +978,7 @@ class qps_model extends qps_commit_hook;
       known = 32'h0;
     if (offset == REG_BUF_STATUS && bridge == 0 && !idle()) known = 32'h0;
     if (offset == REG_ERR_STS && !settled) known = 32'h0;
-    if (offset == REG_CTN_STS) known &= 32'hffff_fdc1;
+    if (offset == REG_CTN_STS) known &= 32'hffff_fdff;
     return known;
   endfunction
 
@@ -995,12 +996,13 @@ class qps_model extends qps_commit_hook;
   endfunction
 
   // Broadcast to every open downstream port
-  function void broadcast(qps_expect item, int port, qps_tlp tlp);
+  function void broadcast(qps_expect item, int port, qps_tlp tlp, qps_rx_item rx);
     bit any = 1'b0;
     for (int k = 1; k < NUM_PORTS; k++) begin
       if (!port_open(k)) continue;
       begin
         qps_expect copy_item = new(port, tlp);
+        copy_item.rx = rx;
         copy_item.add(forward_to(k, tlp));
         sb.expect_item(copy_item);
         any = 1'b1;
@@ -1025,8 +1027,13 @@ class qps_model extends qps_commit_hook;
   function void trigger(int port, int which, longint cycle);
     if (port == 0) return;
     if (!ctn_control(port, which)) return;
+
+    // TRIGGER keeps the triggers of the containing cycle only
+    if (contained[port]) begin
+      if (trigger_cycle[port] == cycle) regs[port].set(REG_CTN_STS, 1 + which, 1, 1);
+      return;
+    end
     regs[port].set(REG_CTN_STS, 1 + which, 1, 1);
-    if (contained[port]) return;
     contained[port] = 1'b1;
     close_reported[port] = 1'b0;
     trigger_cycle[port] = cycle;
@@ -1211,6 +1218,7 @@ class qps_model extends qps_commit_hook;
             ))
           steady[p] = 1'b0;
         if (fc_valid[p] && !valid_now) port_closes(p);
+        if (!port_open(p)) env.dll[p].tx.closed_seen = 1'b1;
         regs[p].set(REG_LINK_CONTROL, 29, 1, env.dll[p].link_up);
         regs[p].set(REG_SLOT_CONTROL, 22, 1, env.dll[p].link_up);
         regs[p].set(REG_CTN_STS, 8, 1, !(env.dll[p].link_up && valid_now && !contained[p]));

@@ -106,6 +106,7 @@ class qps_expect;
   int source;
   longint cycle;
   qps_tlp ingress;
+  qps_rx_item rx;
   qps_outcome alts[$];
   tlp_class_e kind;
   bit relaxed;
@@ -120,6 +121,7 @@ class qps_expect;
   longint met_cycle;
   bit resolved;
   longint passed_by[$];
+  int permitted[$];
 
   function new(int source, qps_tlp ingress);
     seq = next_seq++;
@@ -161,6 +163,31 @@ class qps_expect;
   endfunction
 endclass
 
+// Permitted passes that the ordering cover points count
+typedef enum int {
+  PASS_RELAXED_CPL,
+  PASS_ID_BASED,
+  PASS_CONFIG_WRITE_CPL,
+  PASS_POSTED_STALLED_NP,
+  PASS_POSTED_NP,
+  PASS_POSTED_CPL,
+  PASS_NP_CPL,
+  NUM_PASS_KINDS
+} pass_kind_e;
+
+function automatic string pass_name(int kind);
+  case (kind)
+    PASS_RELAXED_CPL: return "completion with relaxed ordering passing posted";
+    PASS_ID_BASED: return "ID-based ordering passing posted of another ID";
+    PASS_CONFIG_WRITE_CPL: return "configuration write completion passing posted";
+    PASS_POSTED_STALLED_NP: return "posted passing a request stalled on non-posted credits";
+    PASS_POSTED_NP: return "posted passing a non-posted request";
+    PASS_POSTED_CPL: return "posted passing a completion";
+    PASS_NP_CPL: return "non-posted request and completion in either order";
+    default: return "unknown";
+  endcase
+endfunction
+
 // Drop record count expected at one port and reason
 typedef struct {
   int port;
@@ -177,6 +204,11 @@ class qps_scoreboard;
   // Records per port and reason, and the model that writes them
   int records[int][int];
   qps_commit_hook model;
+
+  // Egress partner credits, to tell a request stalled on them, and the pass counts
+  qps_dll_tx tx_of[int];
+  int pass_count[NUM_PASS_KINDS];
+  int ordering_checked;
 
   function new(int num_ports);
     this.num_ports = num_ports;
@@ -198,14 +230,99 @@ class qps_scoreboard;
     return earlier.kind == later.kind;
   endfunction
 
+  // Kind of a pass that the rules permit
+  function int pass_kind(qps_expect later, qps_expect earlier, int port);
+    if (earlier.kind == CLASS_P) begin
+      if (later.kind == CLASS_CPL && later.relaxed) return PASS_RELAXED_CPL;
+      if (later.kind == CLASS_CPL && later.barrier_free) return PASS_CONFIG_WRITE_CPL;
+      return PASS_ID_BASED;
+    end
+    if (later.kind == CLASS_P && earlier.kind == CLASS_NP) begin
+      if (np_stalled(port, earlier)) return PASS_POSTED_STALLED_NP;
+      return PASS_POSTED_NP;
+    end
+    if (later.kind == CLASS_P) return PASS_POSTED_CPL;
+    return PASS_NP_CPL;
+  endfunction
+
+  // The partner of the egress has no non-posted credit for the request now
+  function bit np_stalled(int port, qps_expect request);
+    qps_dll_tx tx;
+    int need = 0;
+    if (!tx_of.exists(port)) return 1'b0;
+    tx = tx_of[port];
+    foreach (request.alts[a])
+    if (request.alts[a].kind == OUT_FORWARD && request.alts[a].port == port)
+      need = request.alts[a].tlp.data_credits();
+    if (tx.init_h[CLASS_NP] != 0 &&
+        !credit_fits(tx.limit_h[CLASS_NP], tx.consumed_h[CLASS_NP], 1, 8))
+      return 1'b1;
+    if (tx.init_d[CLASS_NP] != 0 && need > 0 &&
+        !credit_fits(tx.limit_d[CLASS_NP], tx.consumed_d[CLASS_NP], need, 12))
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Mark earlier TLPs of the path that this one left ahead of
   function void record_ordering(qps_expect item, int port);
+    if (item.ordered) ordering_checked++;
     foreach (pending[i]) begin
       qps_expect other = pending[i];
       if (other.met || other == item || !other.ordered || !item.ordered) continue;
       if (other.source != item.source || other.seq > item.seq) continue;
       if (!other.can_forward(port)) continue;
       if (forbidden_pass(item, other)) other.passed_by.push_back(item.seq);
+      else other.permitted.push_back(pass_kind(item, other, port));
     end
+  endfunction
+
+  // An answer on the upstream port leaves after the messages the switch built before it.
+  // The build cycle is not visible, so only messages expected 256 cycles before the request
+  // arrived are held against the answer.
+  function void check_answer_order(qps_expect answer);
+    if (answer.kind != CLASS_CPL || answer.barrier_free || answer.ingress == null) return;
+    foreach (pending[i]) begin
+      qps_expect message = pending[i];
+      if (message.met || message.source != SOURCE_SWITCH || message.kind != CLASS_P) continue;
+      if (message.ingress != null || message.cycle + 256 >= answer.cycle) continue;
+      foreach (message.alts[a])
+      if (message.alts[a].kind == OUT_ANSWER && message.alts[a].port == 0) begin
+        qps_report::error($sformatf(
+                          "port 0: answer to %s left before %s, which the switch built at least 256 cycles earlier",
+                          answer.ingress.sprint(),
+                          message.alts[a].tlp.sprint()
+                          ));
+        break;
+      end
+    end
+  endfunction
+
+  function string describe(longint seq);
+    foreach (done[i])
+    if (done[i].seq == seq)
+      return $sformatf(
+          "#%0d (ido %0d relaxed %0d, delivered at %0d) %s",
+          seq,
+          done[i].id_based,
+          done[i].relaxed,
+          done[i].met_cycle,
+          done[i].ingress == null ? "of the switch" : done[i].ingress.sprint()
+      );
+    return $sformatf("#%0d", seq);
+  endfunction
+
+  // Count the permitted passes over a TLP once it has left itself
+  function void count_passes(qps_expect item);
+    int seen[int];
+    foreach (item.permitted[i]) seen[item.permitted[i]] = 1;
+    foreach (seen[kind]) pass_count[kind]++;
+  endfunction
+
+  function void report_passes(string name);
+    qps_report::info($sformatf("%s: ordering checked on %0d forwarded TLPs", name, ordering_checked
+                     ));
+    for (int kind = 0; kind < NUM_PASS_KINDS; kind++)
+    qps_report::info($sformatf("%s: cover %s: %0d", name, pass_name(kind), pass_count[kind]));
   endfunction
 
   // Match a delivered TLP to the oldest expectation that allows it
@@ -224,13 +341,19 @@ class qps_scoreboard;
         matched_count++;
         qps_report::pass();
         qps_report::debug($sformatf("port %0d delivered %s", port, tlp.sprint()));
-        if (alt.kind == OUT_FORWARD) record_ordering(item, port);
+        if (alt.kind == OUT_FORWARD) begin
+          record_ordering(item, port);
+          count_passes(item);
+        end
+        if (alt.kind == OUT_ANSWER && port == 0) check_answer_order(item);
         if (item.passed_by.size() > 0)
           qps_report::error($sformatf(
-                            "port %0d: %s left after later TLP #%0d of its path, which may not pass it",
+                            "port %0d: %s (#%0d, ido %0d) left after later TLP %s, which may not pass it",
                             port,
                             tlp.sprint(),
-                            item.passed_by[0]
+                            item.seq,
+                            item.id_based,
+                            describe(item.passed_by[0])
                             ));
         pending.delete(i);
         done.push_back(item);

@@ -117,6 +117,7 @@ virtual class qps_test;
     env.check_idle_credits();
     if (check_records) env.model.check_records(this);
     end_checks();
+    env.report_gaps();
     $display("%s: %0d passed, %0d failed", name, qps_report::passed, qps_report::failed);
     if (qps_report::failed > 0) $fatal(1, "%s failed", name);
   endtask
