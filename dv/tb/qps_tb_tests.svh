@@ -16,6 +16,7 @@ class qps_traffic_profile;
   rand int unsigned backpressure_percent;
   rand int unsigned split_percent;
   rand int unsigned wide_address_percent;
+  rand int unsigned function_percent;
 
   constraint c_weights {
     write_weight inside {[20 : 60]};
@@ -39,6 +40,7 @@ class qps_traffic_profile;
     };
     split_percent inside {[0 : 60]};
     wide_address_percent inside {[0 : 100]};
+    function_percent inside {[0 : 50]};
   }
 
   function string sprint();
@@ -69,8 +71,12 @@ class qps_traffic;
     this.profile = profile;
   endfunction
 
+  // Other functions of a device give ID-based ordering a different ID to pass
   function bit [15:0] requester(int port);
-    return (port == 0) ? qps_address_map::root_id() : qps_address_map::device_id(port);
+    int function_number = 0;
+    if ($urandom_range(99) < profile.function_percent) function_number = $urandom_range(7, 1);
+    return (port == 0) ? make_id(0, 0, function_number) :
+        qps_address_map::device_id(port, function_number);
   endfunction
 
   function bit [7:0] tag(int port);
@@ -107,7 +113,7 @@ class qps_traffic;
         2, 0
     ))
       0: return qps_address_map::memory_limit(1) + 64'h1 + 64'(offset);
-      1: return qps_address_map::upstream_prefetch_limit() + 64'h1000 + 64'(offset);
+      1: return qps_address_map::upstream_prefetch_limit() + 64'h1001 + 64'(offset);
       default: return 64'h0000_0000_1000_0000 + 64'(offset);
     endcase
   endfunction
@@ -203,35 +209,89 @@ endclass
 // Random mixed traffic on every port with backpressure and gaps
 class qps_test_random extends qps_test;
   int transactions;
+  qps_traffic_profile profile;
+  qps_traffic traffic;
+  bit hold_source[NUM_PORTS];
 
   function new(string name = "random");
     super.new(name);
     transactions = 2000;
   endfunction
 
-  virtual task body();
-    qps_traffic_profile profile = new();
-    qps_traffic traffic;
-    int count;
-    if (!profile.randomize()) qps_report::error("traffic profile did not randomize");
-    void'($value$plusargs("transactions=%d", transactions));
-    traffic = new(profile);
-    qps_report::info($sformatf("%s: %s", name, profile.sprint()));
+  // Partners with infinite completion credits, and some with few non-posted credits
+  virtual function void setup();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if ($urandom_range(1, 0) == 1) begin
+        env.dll[p].tx.init_h[CLASS_CPL] = 0;
+        env.dll[p].tx.init_d[CLASS_CPL] = 0;
+      end
+      if (p != 0 && $urandom_range(1, 0) == 1) env.dll[p].tx.init_h[CLASS_NP] = 2;
+      qps_report::info($sformatf(
+                       "%s: port %0d partner credits P %0d/%0d NP %0d/%0d CPL %0d/%0d (0 is infinite)",
+                       name,
+                       p,
+                       env.dll[p].tx.init_h[0],
+                       env.dll[p].tx.init_d[0],
+                       env.dll[p].tx.init_h[1],
+                       env.dll[p].tx.init_d[1],
+                       env.dll[p].tx.init_h[2],
+                       env.dll[p].tx.init_d[2]
+                       ));
+    end
+  endfunction
+
+  // Arbitration weights and ID-based ordering enables, set after every configuration
+  task tune_bridges();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit [31:0] control;
+      bit [31:0] weights = $urandom();
+      write_bridge(p, REG_ARB_WEIGHT0, weights);
+      write_bridge(p, REG_ARB_WEIGHT1, 32'($urandom_range(255, 0)));
+      control = {22'h0, $urandom_range(1, 0) == 1, $urandom_range(3, 0) != 0, 8'h00};
+      write_bridge(p, REG_DEVICE_CONTROL_2, control, 4'b0010);
+      qps_report::info($sformatf(
+                       "%s: port %0d weights %08h, IDO request %0d completion %0d",
+                       name,
+                       p,
+                       weights,
+                       control[8],
+                       control[9]
+                       ));
+    end
+  endtask
+
+  task setup_traffic();
     configure();
+    tune_bridges();
     for (int p = 0; p < NUM_PORTS; p++) begin
       env.dll[p].tx.backpressure_percent = profile.backpressure_percent;
       env.endpoint[p].split_percent = profile.split_percent;
     end
+  endtask
+
+  // Chance for a test to inject an event between transactions
+  virtual task between(int count);
+  endtask
+
+  virtual task body();
+    int count;
+    profile = new();
+    if (!profile.randomize()) qps_report::error("traffic profile did not randomize");
+    void'($value$plusargs("transactions=%d", transactions));
+    traffic = new(profile);
+    qps_report::info($sformatf("%s: %s", name, profile.sprint()));
+    setup_traffic();
 
     for (count = 0; count < transactions; count++) begin
       int port = $urandom_range(NUM_DOWN, 0);
       int target;
+      between(count);
       if (port == 0) target = $urandom_range(NUM_DOWN, 1);
       else if (PEER_TO_PEER && $urandom_range(3, 0) == 0) begin
         target = $urandom_range(NUM_DOWN, 1);
         if (target == port) target = 0;
       end else target = 0;
-      if (!env.dll[port].link_up) continue;
+      if (!env.dll[port].link_up || hold_source[port]) continue;
       void'(env.send(port, traffic.request(port, target), profile.gap_percent));
 
       // Keep the queues short so the test is not one long burst
@@ -239,6 +299,450 @@ class qps_test_random extends qps_test;
       env.wait_cycles(4);
       if (count % 100 == 99) qps_report::info($sformatf("%s: %0d TLPs sent", name, count + 1));
     end
+  endtask
+
+  virtual task end_checks();
+    env.sb.report_passes(name);
+  endtask
+endclass
+
+// Random traffic with errors, link events, containment and resets at random times
+class qps_test_random_events extends qps_test_random;
+  int event_percent;
+  int event_count[string];
+  bit moved_bus[NUM_PORTS];
+  bit closed_window[NUM_PORTS];
+
+  function new();
+    super.new("random_events");
+    transactions = 1500;
+    event_percent = 3;
+  endfunction
+
+  virtual task between(int count);
+    int pick;
+    if ($urandom_range(99) >= event_percent) return;
+    check_buffer();
+    pick = $urandom_range(99);
+    if (pick < 10) malformed();
+    else if (pick < 18) poisoned();
+    else if (pick < 26) nullified();
+    else if (pick < 33) truncated();
+    else if (pick < 41) unroutable();
+    else if (pick < 47) overflow();
+    else if (pick < 55) surprise_down();
+    else if (pick < 61) poisoned_armed();
+    else if (pick < 67) egress_stall();
+    else if (pick < 73) secondary_bus_reset();
+    else if (pick < 79) link_disable();
+    else if (pick < 89) reprogram();
+    else if (pick < 94) reset_switch();
+    else upstream_down();
+  endtask
+
+  function void count_event(string what);
+    if (!event_count.exists(what)) event_count[what] = 0;
+    event_count[what]++;
+    qps_report::info($sformatf("%s: event %s", name, what));
+  endfunction
+
+  // Free plus allocated lines, read while traffic runs
+  task check_buffer();
+    bit [31:0] value;
+    read_bridge(0, REG_BUF_STATUS, value);
+    qps_report::check(int'(value[10:0]) + int'(value[26:16]) == 1024, $sformatf(
+                      "%s: %0d free plus %0d allocated lines is not 1024",
+                      name,
+                      value[10:0],
+                      value[26:16]
+                      ));
+  endtask
+
+  function int open_downstream();
+    int choices[$];
+    for (int p = 1; p < NUM_PORTS; p++)
+    if (env.dll[p].link_up && env.model.port_open(p)) choices.push_back(p);
+    if (choices.size() == 0) return -1;
+    return choices[$urandom_range(choices.size() - 1, 0)];
+  endfunction
+
+  function int any_port();
+    int port = $urandom_range(NUM_DOWN, 0);
+    if (!env.dll[port].link_up) port = 0;
+    return port;
+  endfunction
+
+  function qps_tlp random_request(int port);
+    return traffic.request(port, (port == 0) ? $urandom_range(NUM_DOWN, 1) : 0);
+  endfunction
+
+  function qps_tlp random_write(int port, int bytes);
+    bit [63:0] address = (port == 0) ? address_in($urandom_range(NUM_DOWN, 1), 0, 4096 * $urandom_range(
+        255, 0)) : qps_address_map::host_address($urandom_range(255, 0));
+    return new_mem_write(address, bytes, traffic.requester(port));
+  endfunction
+
+  task wait_item(qps_rx_item item, int limit = 20000);
+    int waited = 0;
+    while (!item.sent && waited < limit) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+  endtask
+
+  // Release a contained port and wait for its new link
+  task release_if_contained(int port);
+    bit [31:0] value;
+    int waited = 0;
+    env.wait_cycles(60);
+    if (!env.model.contained[port]) begin
+      env.dll[port].enable_link = 1'b1;
+      return;
+    end
+    env.wait_cycles($urandom_range(300, 20));
+    read_bridge(port, REG_CTN_STS, value);
+    env.dll[port].enable_link = 1'b1;
+    write_bridge(port, REG_CTN_STS, 32'h1);
+    while (!env.dll[port].link_up && waited < 20000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    qps_report::check(env.dll[port].link_up, $sformatf(
+                      "%s: port %0d did not come back after its release", name, port));
+  endtask
+
+  task wait_link(int port, bit up, int limit = 20000);
+    int waited = 0;
+    while (env.dll[port].link_up != up && waited < limit) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    qps_report::check(env.dll[port].link_up == up, $sformatf(
+                      "%s: port %0d link still %s after %0d cycles",
+                      name,
+                      port,
+                      up ? "down" : "up",
+                      limit
+                      ));
+  endtask
+
+  // Malformed TLP of a random kind
+  task malformed();
+    int port = any_port();
+    qps_tlp tlp;
+    int which = $urandom_range(9, 0);
+    count_event("malformed");
+    case (which)
+      0: tlp = random_write(port, 516);
+      1: begin
+        tlp = random_write(port, 64);
+        tlp.last_be = 4'h0;
+      end
+      2: begin
+        tlp = random_write(port, 4);
+        tlp.last_be = 4'hf;
+      end
+      3: begin
+        tlp = random_write(port, 128);
+        tlp.address[11:0] = 12'hfc0;
+      end
+      4: begin
+        tlp = new_cfg(1'b0, 1'b0, 16'h0100, 0, 4'hf, 0, traffic.requester(port), 8'h02);
+        tlp.tc = 3'h2;
+      end
+      5: begin
+        tlp = random_write(port, 64);
+        tlp.frame_extra = ($urandom_range(1, 0) == 0) ? -1 : 1;
+      end
+      6: begin
+        tlp = random_write(port, 16);
+        tlp.ftype = TYPE_SWAP;
+        tlp.length = 10'd4;
+      end
+
+      // Reserved Fmt and Type pairs, which count by dword 0 as received
+      7: begin
+        tlp = random_request(port);
+        if ($urandom_range(1, 0) == 0) tlp.ftype = 5'b00011;
+        else tlp.fmt = FMT_PREFIX;
+      end
+      8: begin
+        tlp = new_mem_read(64'h1000, 4, traffic.requester(port), traffic.tag(port));
+        tlp.frame_extra = -1;
+      end
+      default: begin
+        tlp = new_mem_read(qps_address_map::host_address($urandom_range(255, 0)) + 64'hffc, 64,
+                           traffic.requester(port), traffic.tag(port));
+      end
+    endcase
+
+    // Requests right behind it meet the containment of a downstream port
+    void'(send(port, tlp, profile.gap_percent));
+    for (int i = $urandom_range(3, 0); i > 0; i--) void'(send(port, random_request(port)));
+    while (!env.dll[port].rx.idle()) env.wait_cycles(1);
+    if (port != 0) release_if_contained(port);
+  endtask
+
+  task poisoned();
+    int port = any_port();
+    qps_tlp tlp = random_write(port, 4 * $urandom_range(64, 1));
+    count_event("poisoned write");
+    tlp.ep = 1'b1;
+    void'(send(port, tlp, profile.gap_percent));
+  endtask
+
+  task nullified();
+    int port = any_port();
+    qps_rx_item item = new(random_request(port));
+    count_event("nullified TLP");
+    item.nullify = 1'b1;
+    item.gap_percent = profile.gap_percent;
+    env.send_item(port, item);
+  endtask
+
+  // A TLP whose last beat comes after the gap limit
+  task truncated();
+    int port = any_port();
+    qps_rx_item item = new(random_write(port, 256));
+    count_event("truncated TLP");
+    item.stall_before_last = $urandom_range(100, 70);
+    env.send_item(port, item);
+    wait_item(item);
+    if (port != 0) release_if_contained(port);
+  endtask
+
+  // Requests and messages that nothing claims, and a completion for nobody
+  task unroutable();
+    int port = any_port();
+    bit [15:0] id = traffic.requester(port);
+    qps_tlp tlp;
+    count_event("unroutable");
+    void'(send(port, new_mem_read(traffic.hole_address(0), 64, id, traffic.tag(port))));
+    void'(send(port, new_mem_write(traffic.hole_address(64), 32, id)));
+    void'(send(port, new_cfg(1'b1, 1'b0, make_id(qps_address_map::last_bus() + 1, 0, 0), 0, 4'hf,
+                             0, id, traffic.tag(port))));
+    if (port == 0) begin
+      tlp = new_mem_read(0, 4, make_id(qps_address_map::last_bus() + 9, 0, 0), 8'h20);
+      void'(send(0, new_completion(tlp, id, CPL_SC, 4, 0, 0)));
+    end else void'(send(port, new_message(MSG_BCAST, MSG_PME_TURN_OFF, id)));
+  endtask
+
+  // TLP beyond the credits while an egress holds them
+  task overflow();
+    int port = any_port();
+    int target = (port == 0) ? $urandom_range(NUM_DOWN, 1) : 0;
+    qps_rx_item item;
+    int waited = 0;
+    if (target != 0 && closed_window[target]) return;
+    count_event($sformatf("overflow at port %0d", port));
+    env.dll[target].tx.stall = 1'b1;
+    for (int i = 0; i <= initial_header_credits(port, CLASS_NP); i++) begin
+      bit [63:0] address = (port == 0) ? address_in(target, 0, 64 * i) :
+          qps_address_map::host_address(i);
+      item = new(new_mem_read(address, 4, traffic.requester(port), traffic.tag(port)));
+      item.overflow = (i == initial_header_credits(port, CLASS_NP));
+      env.send_item(port, item);
+    end
+    while (!item.sent && waited < 3000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+
+    // Credits came back meanwhile, so the overflow is not reached; withdraw it unsent
+    if (!item.sent && env.dll[port].rx.current != item) begin
+      foreach (env.dll[port].rx.pending[i])
+      if (env.dll[port].rx.pending[i] == item) begin
+        env.dll[port].rx.pending.delete(i);
+        break;
+      end
+      qps_report::info($sformatf("%s: overflow at port %0d not reached", name, port));
+    end
+    env.wait_cycles(100);
+    env.dll[target].tx.stall = 1'b0;
+    if (port != 0) release_if_contained(port);
+  endtask
+
+  // Surprise link-down while a 512-byte write is cut through toward the port
+  task surprise_down();
+    int port = open_downstream();
+    qps_rx_item write;
+    if (port < 0) return;
+    count_event("surprise link-down");
+    if ($urandom_range(3, 0) == 0) write_bridge(port, REG_CTN_CTL, 32'h0000_001f);
+    else write_bridge(port, REG_CTN_CTL, 32'h0000_021f);
+    for (int i = 0; i < 3; i++) void'(send(0, random_request(0)));
+    void'(send(0, new_mem_read(address_in(port, 1, 64), 128, traffic.requester(0), traffic.tag(0))
+          ));
+    void'(send(port, random_request(port)));
+    write = send(0, new_mem_write(address_in(port, 1, 4096), 512, traffic.requester(0)), 10);
+    while (write.start_cycle == 0 && !write.sent) env.wait_cycles(1);
+    env.wait_cycles($urandom_range(20, 0));
+    env.dll[port].enable_link = 1'b0;
+    env.wait_cycles($urandom_range(400, 40));
+    release_if_contained(port);
+    wait_link(port, 1'b1);
+  endtask
+
+  // Poisoned posted write on an armed port
+  task poisoned_armed();
+    int port = open_downstream();
+    qps_tlp tlp;
+    qps_rx_item item;
+    if (port < 0) return;
+    count_event("poisoned write on an armed port");
+    write_bridge(port, REG_CTN_CTL, 32'h0000_031f);
+    tlp = random_write(port, 4 * $urandom_range(32, 1));
+    tlp.ep = 1'b1;
+    item = send(port, tlp, profile.gap_percent);
+    wait_item(item);
+    release_if_contained(port);
+    write_bridge(port, REG_CTN_CTL, 32'h0000_021f);
+  endtask
+
+  // Egress stall timer fires on a drive that stops taking beats
+  task egress_stall();
+    int port = open_downstream();
+    int timeout = 400;
+    longint stall_cycle;
+    longint first_sop;
+    longint disable_cycle = -1;
+    qps_rx_item first;
+    if (port < 0) return;
+    count_event("egress stall");
+    write_bridge(port, REG_STALL_TIMEOUT, timeout);
+    while (!env.dll[port].rx.idle()) env.wait_cycles(1);
+    env.dll[port].tx.stall = 1'b1;
+    stall_cycle = qps_report::cycle;
+    first = send(0, new_mem_write(address_in(port, 0, 64), 256, traffic.requester(0)));
+    void'(send(0, new_mem_read(address_in(port, 0, 64), 64, traffic.requester(0), traffic.tag(0))));
+    void'(send(0, new_mem_write(address_in(port, 1, 64), 64, traffic.requester(0))));
+    wait_item(first);
+    first_sop = first.start_cycle;
+
+    // The model learns of the trigger when the port closes, at most 16 cycles after it
+    for (int waited = 0; waited < timeout + 600 && disable_cycle < 0; waited++) begin
+      env.wait_cycles(1);
+      if (env.dll[port].vif.cb.link_disable === 1'b1) disable_cycle = qps_report::cycle;
+    end
+    qps_report::check(disable_cycle >= stall_cycle + timeout &&
+                          disable_cycle <= first_sop + timeout + 32 + 16 + 16, $sformatf(
+                      "%s: stall of port %0d from cycle %0d closed it at %0d, expected %0d to %0d",
+                      name,
+                      port,
+                      stall_cycle,
+                      disable_cycle,
+                      stall_cycle + timeout,
+                      first_sop + timeout + 64
+                      ));
+    if (disable_cycle >= 0) begin
+      env.model.set_error(port, KIND_STALL);
+      env.model.trigger(port, TRIGGER_STALL, qps_report::cycle);
+    end
+    env.wait_cycles(50);
+    env.dll[port].tx.stall = 1'b0;
+    release_if_contained(port);
+    write_bridge(port, REG_STALL_TIMEOUT, 32'h0001_0000);
+  endtask
+
+  task secondary_bus_reset();
+    int port = open_downstream();
+    if (port < 0) return;
+    count_event("Secondary Bus Reset");
+    for (int i = 0; i < 3; i++) void'(send(0, random_request(0)));
+    write_bridge(port, REG_BRIDGE_CONTROL, 32'h0040_0000, 4'h4);
+    wait_link(port, 1'b0);
+    env.wait_cycles($urandom_range(300, 20));
+    write_bridge(port, REG_BRIDGE_CONTROL, 32'h0, 4'h4);
+    wait_link(port, 1'b1);
+  endtask
+
+  task link_disable();
+    int port = open_downstream();
+    if (port < 0) return;
+    count_event("Link Disable");
+    for (int i = 0; i < 3; i++) void'(send(0, random_request(0)));
+    write_bridge(port, REG_LINK_CONTROL, 32'h0000_0010, 4'h1);
+    wait_link(port, 1'b0);
+    env.wait_cycles($urandom_range(300, 20));
+    write_bridge(port, REG_LINK_CONTROL, 32'h0, 4'h1);
+    wait_link(port, 1'b1);
+  endtask
+
+  // Move a port's bus numbers or close its memory window, or put them back
+  task reprogram();
+    int port = $urandom_range(NUM_DOWN, 1);
+    int waited = 0;
+
+    // A TLP received while the write is in flight may see either value, so none is sent then
+    while (!(env.quiet() && env.sb.outstanding() == 0) && waited < 30000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    qps_report::check(waited < 30000, $sformatf(
+                      "%s: traffic did not settle before reprogramming port %0d, %0d deliveries expected",
+                      name,
+                      port,
+                      env.sb.outstanding()
+                      ));
+    if ($urandom_range(1, 0) == 0) begin
+      int secondary = moved_bus[port] ? qps_address_map::secondary_bus(port) : 100 + 4 * port;
+      count_event(moved_bus[port] ? "bus numbers restored" : "bus numbers moved");
+      write_bridge(port, REG_BUS, {
+                   8'h00, 8'(secondary + 3), 8'(secondary), 8'(qps_address_map::internal_bus)});
+      moved_bus[port] = !moved_bus[port];
+    end else begin
+      bit [63:0] base = qps_address_map::memory_base(port);
+      bit [63:0] limit = qps_address_map::memory_limit(port);
+      count_event(closed_window[port] ? "window opened" : "window closed");
+      if (closed_window[port])
+        write_bridge(port, REG_MEMORY, {limit[31:20], 4'h0, base[31:20], 4'h0});
+      else write_bridge(port, REG_MEMORY, {16'h0000, 16'hfff0});
+      closed_window[port] = !closed_window[port];
+    end
+  endtask
+
+  task restart();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      moved_bus[p] = 1'b0;
+      closed_window[p] = 1'b0;
+      env.dll[p].enable_link = 1'b1;
+    end
+    env.cfg.primary_bus = 0;
+    env.wait_links_up(20000);
+    setup_traffic();
+  endtask
+
+  // rst_n under traffic, with a configuration read queued for the first cycle after
+  task reset_switch();
+    bit [31:0] value;
+    count_event("rst_n");
+    fork
+      env.reset();
+    join_none
+    env.wait_cycles(2);
+    env.cfg.primary_bus = 0;
+    read_bridge(0, 12'h000, value);
+    restart();
+  endtask
+
+  task upstream_down();
+    bit [31:0] value;
+    count_event("upstream link-down");
+    env.dll[0].enable_link = 1'b0;
+    env.flush_traffic();
+    env.wait_cycles($urandom_range(60, 20));
+    env.flush_traffic();
+    env.dll[0].enable_link = 1'b1;
+    env.cfg.primary_bus = 0;
+    read_bridge(0, 12'h000, value);
+    restart();
+  endtask
+
+  virtual task end_checks();
+    super.end_checks();
+    check_buffer();
+    foreach (event_count[what])
+    qps_report::info($sformatf("%s: %0d x %s", name, event_count[what], what));
   endtask
 endclass
 
@@ -772,6 +1276,10 @@ class qps_test_registry;
       end
       "random": begin
         qps_test_random selected = new();
+        test = selected;
+      end
+      "random_events": begin
+        qps_test_random_events selected = new();
         test = selected;
       end
       "config_regs": begin
