@@ -109,10 +109,12 @@ The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
 |---|---|---|
 | `throughput`, `throughput_pool_drained`, `slow_drive` (storage) | failing test | The throughput target is met, but TLPs from x4 drives leave the upstream port with idle beats between sop and eop. An x4 link delivers less than half a line per cycle, so starting an x8 egress after half the lines is too early. |
 | `throughput_pool_drained` (storage) | failing test | The upstream posted burst does not grow the upstream posted data credits above 256, so the case with the pool taken by an idle port is not reached yet. |
-| `config_regs` (storage), `unsupported` (both), `broadcast_slot_empty` (accelerator) | failing test | Per-reason record counters, the log head and Secondary Status bits read through configuration reads differ from the reference model after unsupported requests and broadcasts. |
-| `config_read_data` (both) | failing test | After UR answers alone, the upstream bridge shows the MALFORMED error kind and Fatal Error Detected, which the model does not predict. |
-| `containment` (both) | failing test | A PORT_CLOSED record for a TLP routed toward an already closed port is written to the log of the port that received it instead of the closed port's log, and in the storage build Slot Status does not show Data Link Layer State Changed on some ports after the first link-up. |
-| `reset_mid_traffic` (both) | failing test | A UR answer in the first cycle after reset leaves Device Status clear, and two deliveries are missing after the reset. |
+| `config_regs` (storage) | failing test | Data Link Layer State Changed in Slot Status reads 0 on downstream ports 1, 3 and 4 after their first link-up following rst_n, although it must be set on every change of link_up. |
+| `broadcast_slot_empty` (accelerator) | failing test | A log record appears for a broadcast that skips a closed port, which must give no record. |
+| `containment` (both) | failing test | A PORT_CLOSED record for a TLP routed toward an already closed port is written to the log of the port that received it instead of the closed port's log. |
+| `reset_mid_traffic` (both) | failing test | A UR answer in the first cycle after reset sets the UNSUPPORTED bit in QPS_ERR_STS but leaves Device Status clear on some ports, and two deliveries are missing after the reset. |
+| `random` (both, seeds 1 to 3) | failing test | Transmit valid drops inside TLPs whose source had already arrived at its own rate, so beats are not kept back to back while the port is open. In the accelerator build, forbidden passes over posted writes occur, and the one traced so far is a completion with ID-Based Ordering set that passed two posted writes of its path while IDO Completion Enable of its ingress bridge was clear. Only accelerator seed 1 was run after the gap check was added. |
+| `random_events` (both, seeds 1 to 3) | failing test | As `random`, and a TLP whose sop follows the eop of a malformed TLP on a downstream port is forwarded instead of being dropped as CONTAINED. Only accelerator seed 1 was run. |
 | INTx aggregation | not built | Assert_INTx and Deassert_INTx messages are not yet taken from the head of the upstream posted path, so the configuration unit receives no INTx events. The rule that holds the wires of a closed port clear is in the specification only. |
 | Containment tests at the top level | not built | Link-down during a cut-through write, a trigger during a drain, release with old posted TLPs, upstream link-down (hot reset), Secondary Bus Reset and Link Disable with the surprise trigger, and malformed or nullified tails toward a closed port have no top-level test yet, so DR-6, DR-7, DR-9, DR-11 and the upstream half of DR-10 are covered by unit testbenches and the Murphi models only. |
 | Murphi counterexample tests | not built | The four counterexamples in `doc/models.rst` are described as directed tests but not written yet. The reopen rule they led to (link_up and fc_limit_valid seen low since the close) is specified but not checked at the top level. |
