@@ -113,8 +113,8 @@ The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
 | `broadcast_slot_empty` (accelerator) | failing test | A log record appears for a broadcast that skips a closed port, which must give no record. |
 | `containment` (both) | failing test | A PORT_CLOSED record for a TLP routed toward an already closed port is written to the log of the port that received it instead of the closed port's log. |
 | `reset_mid_traffic` (both) | failing test | A UR answer in the first cycle after reset sets the UNSUPPORTED bit in QPS_ERR_STS but leaves Device Status clear on some ports, and two deliveries are missing after the reset. |
-| `random` (both, seeds 1 to 3) | failing test | Transmit valid drops inside TLPs whose source had already arrived at its own rate, so beats are not kept back to back while the port is open. In the accelerator build, forbidden passes over posted writes occur, and the one traced so far (`random_events` seed 1) is a completion with ID-Based Ordering set that passed two posted writes of its path while IDO Completion Enable of its ingress bridge was clear. Only accelerator seed 1 was run after the gap check was added. |
-| `random_events` (both, seeds 1 to 3) | failing test | As `random`, and a TLP whose sop follows the eop of a malformed TLP on a downstream port is forwarded instead of being dropped as CONTAINED. Only accelerator seed 1 was run. |
+| `random` (both, seeds 1 to 3) | failing test | Transmit valid drops inside TLPs whose source had already arrived at its own rate, so beats are not kept back to back while the port is open. Requests and completions with ID-Based Ordering set pass earlier posted writes of their path while the IDO Request Enable or IDO Completion Enable of their ingress bridge is clear (traced in both builds). Only seed 1 of each build was run after the gap check was added. |
+| `random_events` (both, seeds 1 to 3) | failing test | As `random`, and a TLP whose sop follows the eop of a malformed TLP on a downstream port is forwarded instead of being dropped as CONTAINED. After a surprise link-down, CA answers appear that the model does not expect and the port does not come back after its release, which is not yet traced to the model or the RTL. Only accelerator seed 1 was run. |
 | INTx aggregation | not built | Assert_INTx and Deassert_INTx messages are not yet taken from the head of the upstream posted path, so the configuration unit receives no INTx events. The rule that holds the wires of a closed port clear is in the specification only. |
 | Containment tests at the top level | not built | Link-down during a cut-through write, a trigger during a drain, release with old posted TLPs, upstream link-down (hot reset), Secondary Bus Reset and Link Disable with the surprise trigger, and malformed or nullified tails toward a closed port have no top-level test yet, so DR-6, DR-7, DR-9, DR-11 and the upstream half of DR-10 are covered by unit testbenches and the Murphi models only. |
 | Murphi counterexample tests | not built | The four counterexamples in `doc/models.rst` are described as directed tests but not written yet. The reopen rule they led to (link_up and fc_limit_valid seen low since the close) is specified but not checked at the top level. |
