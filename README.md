@@ -127,6 +127,11 @@ The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
 | Two triggers in one cycle on one port | not tested | Distinct triggers of one port cannot be aligned to one cycle from the port models, so `containment_two_ports` contains two ports in the same cycle instead. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
+| `broadcast_slot_empty` (accelerator) | failing test | A log record appears for a broadcast that skips a closed port, which must give no record. |
+| `random` (both, seeds 1 to 3) | failing test | Transmit valid drops inside TLPs whose source had already arrived at its own rate, so beats are not kept back to back while the port is open. Requests and completions with ID-Based Ordering set pass earlier posted writes of their path while the IDO Request Enable or IDO Completion Enable of their ingress bridge is clear (traced in both builds). Only seed 1 of each build was run after the gap check was added. |
+| `random_events` (both, seeds 1 to 3) | failing test | As `random`, and a TLP whose sop follows the eop of a malformed TLP on a downstream port is forwarded instead of being dropped as CONTAINED. After a surprise link-down, CA answers appear that the model does not expect and the port does not come back after its release, which is not yet traced to the model or the RTL. Only accelerator seed 1 was run. |
+| Containment tests at the top level | not built | Link-down during a cut-through write, a trigger during a drain, release with old posted TLPs, upstream link-down (hot reset), Secondary Bus Reset and Link Disable with the surprise trigger, and malformed or nullified tails toward a closed port have no top-level test yet, so DR-6, DR-7, DR-9, DR-11 and the upstream half of DR-10 are covered by unit testbenches and the Murphi models only. |
+| Murphi counterexample tests | not built | The four counterexamples in `doc/models.rst` are described as directed tests but not written yet. The reopen rule they led to (link_up and fc_limit_valid seen low since the close) is specified but not checked at the top level. |
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | Timing closure | not done | `make synth` was run on the accelerator build (see below); `make pnr` has not been run, and the reset network is untimed before placement. |
 | CI time | target missed | `bash .ci/run` takes far longer than ten minutes, mostly in Verilator builds of the unit testbenches for the planted faults. |
