@@ -95,6 +95,13 @@ class qps_route_result;
   qps_tlp out;
 endclass
 
+// INTx message waiting for the head of its posted path
+typedef struct {
+  int port;
+  bit [7:0] code;
+  longint before_seq;
+} intx_message_t;
+
 // Configuration write waiting for its completion to leave
 class qps_cfg_write;
   int bridge;
@@ -132,6 +139,7 @@ class qps_model extends qps_commit_hook;
   bit [3:0] port_wires[NUM_PORTS];
   bit [3:0] upstream_wires;
   bit [1:0] event_status[NUM_PORTS];
+  intx_message_t intx_queue[$];
   longint discard_cycle;
   longint upstream_down_cycle;
   bit log_inexact[NUM_PORTS];
@@ -304,6 +312,7 @@ class qps_model extends qps_commit_hook;
       event_status[p] = 2'b00;
     end
     upstream_wires = 4'h0;
+    intx_queue.delete();
     writes.delete();
     discard_cycle = 0;
     upstream_down_cycle = -100;
@@ -321,6 +330,7 @@ class qps_model extends qps_commit_hook;
       event_status[p] = 2'b00;
     end
     upstream_wires = 4'h0;
+    intx_queue.delete();
     writes.delete();
   endfunction
 
@@ -690,14 +700,63 @@ class qps_model extends qps_commit_hook;
   function qps_route_result local_message(qps_route_result result, qps_tlp tlp, int port);
     if (tlp.msg_code == MSG_VENDOR_0) return unsupported(result, tlp);
     result.kind = ROUTE_CONSUME;
+
+    // Queue INTx messages until every earlier posted TLP of the port has left upstream
     if (port != 0 && tlp.msg_routing() == MSG_LOCAL && tlp.msg_code >= MSG_ASSERT_INTA &&
-        tlp.msg_code <= MSG_DEASSERT_INTA + 3 && port_open(
-            port
-        )) begin
-      port_wires[port][tlp.msg_code[1:0]] = (tlp.msg_code < MSG_DEASSERT_INTA);
-      update_interrupts();
+        tlp.msg_code <= MSG_DEASSERT_INTA + 3) begin
+      intx_message_t message;
+      message.port = port;
+      message.code = tlp.msg_code;
+      message.before_seq = qps_expect::next_seq;
+      intx_queue.push_back(message);
     end
     return result;
+  endfunction
+
+  function bit intx_blocked(intx_message_t message);
+    foreach (sb.pending[i]) begin
+      qps_expect item = sb.pending[i];
+      if (item.source == message.port && item.seq < message.before_seq &&
+          item.kind == CLASS_P && item.can_forward(0))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Apply INTx messages at the head of their path; a closed port's messages are consumed
+  function void step_intx();
+    int i = 0;
+    while (i < intx_queue.size()) begin
+      intx_message_t message = intx_queue[i];
+      if (intx_blocked(message)) begin
+        i++;
+        continue;
+      end
+      intx_queue.delete(i);
+      if (port_open(message.port)) begin
+        port_wires[message.port][message.code[1:0]] = (message.code < MSG_DEASSERT_INTA);
+        update_interrupts();
+      end
+    end
+  endfunction
+
+  // A TLP between a configuration write and its completion may also see the new value
+  function void pending_write_outcome(qps_expect item, int port, qps_tlp tlp,
+                                      qps_route_result old_result);
+    qps_bridge_regs saved[NUM_PORTS];
+    qps_route_result other;
+    if (writes.size() == 0 || tlp.is_msg() || tlp.is_cfg()) return;
+    foreach (regs[p]) begin
+      saved[p] = regs[p];
+      regs[p]  = saved[p].copy();
+    end
+    foreach (writes[seq]) regs[writes[seq].bridge].write(writes[seq].offset, writes[seq].data,
+                                                         writes[seq].be);
+    other = route(port, tlp);
+    foreach (regs[p]) regs[p] = saved[p];
+    if (other.kind == ROUTE_FORWARD && other.port != old_result.port &&
+        !port_closed_for(other.port))
+      item.add(forward_to(other.port, other.out));
   endfunction
 
   function qps_route_result route_memory(int port, qps_tlp tlp, qps_route_result result);
@@ -884,6 +943,7 @@ class qps_model extends qps_commit_hook;
         set_ido(item, port, result.out);
         if (port_closed_for(result.port)) add_closed_outcome(item, port, result.port, tlp);
         else item.add(forward_to(result.port, result.out));
+        pending_write_outcome(item, port, tlp, result);
       end
     endcase
     finish(item, tlp, port);
@@ -1175,6 +1235,7 @@ class qps_model extends qps_commit_hook;
       sb.discard_all(1'b0);
       discard_cycle = 0;
     end
+    step_intx();
     for (int p = 0; p < NUM_PORTS; p++) begin
       virtual qps_port_if vif = env.dll[p].vif;
       bit valid_now = (vif.cb.fc_valid === 1'b1);
