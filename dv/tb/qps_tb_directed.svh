@@ -1961,6 +1961,14 @@ class qps_test_no_completion_requester extends qps_directed_test;
   endtask
 endclass
 
+// Tests of configuration, access control and interrupts, defined after this file
+typedef class qps_test_register_reset;
+typedef class qps_test_bus_reprogram;
+typedef class qps_test_access_control;
+typedef class qps_test_intx_aggregate;
+typedef class qps_test_intx_behind_credits;
+typedef class qps_test_msi_events;
+
 class qps_directed_registry;
   static function qps_test create(string name);
     // The throughput figures are stated for the storage build only
@@ -2033,6 +2041,30 @@ class qps_directed_registry;
       end
       "no_completion_requester": begin
         qps_test_no_completion_requester selected = new();
+        return selected;
+      end
+      "register_reset": begin
+        qps_test_register_reset selected = new();
+        return selected;
+      end
+      "bus_reprogram": begin
+        qps_test_bus_reprogram selected = new();
+        return selected;
+      end
+      "access_control": begin
+        qps_test_access_control selected = new();
+        return selected;
+      end
+      "intx_aggregate": begin
+        qps_test_intx_aggregate selected = new();
+        return selected;
+      end
+      "intx_behind_credits": begin
+        qps_test_intx_behind_credits selected = new();
+        return selected;
+      end
+      "msi_events": begin
+        qps_test_msi_events selected = new();
         return selected;
       end
       default: return null;

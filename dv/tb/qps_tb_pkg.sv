@@ -28,5 +28,6 @@ package qps_tb_pkg;
   `include "qps_tb_test.svh"
   `include "qps_tb_tests.svh"
   `include "qps_tb_directed.svh"
+  `include "qps_tb_config_tests.svh"
 
 endpackage
