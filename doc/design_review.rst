@@ -28,12 +28,12 @@ fixes.
      - Type 1 configuration requests to a downstream port's secondary bus were converted for every device number, so enumeration found 32 copies of each drive.
      - serious
      - Convert only device 0, or any device when ARI Forwarding Enable is set, and answer the others with UR.
-     - Top-level test ``scan_devices``, cocotb enumeration test
+     - Top-level test ``scan_devices``, cocotb enumeration test (devices 1 to 31 behind every downstream port)
    * - DR-3
      - A completion the switch builds with inline data (a configuration read) had a payload but no line and never became ready. Where a header-only TLP keeps its digest was not defined.
      - minor
      - Readiness follows the TLP's line count. A header-only TLP keeps its digest in the entry's inline dword.
-     - Top-level tests ``digest_header_only`` and ``config_read_data``
+     - Top-level tests ``digest_header_only``, ``config_read_data``, ``register_reset`` and ``msi_events``
    * - DR-4
      - On the x4-to-x8 path the first beat is due about 23 cycles after the header, so stages after the enqueue have about 9 cycles of slack, not 16.
      - minor
@@ -128,7 +128,7 @@ fixes.
      - An Assert_INTx queued before a link-down reaches the head of the upstream path afterwards and sets a wire that nothing will clear.
      - serious
      - From a link-down or containment until the port reopens, its wires are held clear and its queued INTx messages are consumed without a record.
-     - Not built yet. INTx messages are not yet taken from the upstream posted path, so the rule is in the specification and the case in the test plan.
+     - Top-level test ``intx_behind_credits``. It fails until INTx messages are taken from the upstream posted path (see the known issues).
    * - SR-5
      - An idle upstream writer takes the shared pool, and four drives with 128 completion data credits each cannot reach 48 bytes per cycle upstream.
      - serious

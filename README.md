@@ -113,10 +113,12 @@ The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
 | `config_read_data` (both) | failing test | After UR answers alone, the upstream bridge shows the MALFORMED error kind and Fatal Error Detected, which the model does not predict. |
 | `containment` (both) | failing test | A PORT_CLOSED record for a TLP routed toward an already closed port is written to the log of the port that received it instead of the closed port's log, and in the storage build Slot Status does not show Data Link Layer State Changed on some ports after the first link-up. |
 | `reset_mid_traffic` (both) | failing test | A UR answer in the first cycle after reset leaves Device Status clear, and two deliveries are missing after the reset. |
+| `intx_aggregate`, `intx_behind_credits` (both) | failing test | INTx consumption at the upstream egress is not yet built, so no Assert_INTx or Deassert_INTx reaches the host. |
 | INTx aggregation | not built | Assert_INTx and Deassert_INTx messages are not yet taken from the head of the upstream posted path, so the configuration unit receives no INTx events. The rule that holds the wires of a closed port clear is in the specification only. |
 | Containment tests at the top level | not built | Link-down during a cut-through write, a trigger during a drain, release with old posted TLPs, upstream link-down (hot reset), Secondary Bus Reset and Link Disable with the surprise trigger, and malformed or nullified tails toward a closed port have no top-level test yet, so DR-6, DR-7, DR-9, DR-11 and the upstream half of DR-10 are covered by unit testbenches and the Murphi models only. |
 | Murphi counterexample tests | not built | The four counterexamples in `doc/models.rst` are described as directed tests but not written yet. The reopen rule they led to (link_up and fc_limit_valid seen low since the close) is specified but not checked at the top level. |
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | Timing closure | not done | `make synth` was run on the accelerator build (see below); `make pnr` has not been run, and the reset network is untimed before placement. |
 | CI time | target missed | `bash .ci/run` takes far longer than ten minutes, mostly in Verilator builds of the unit testbenches for the planted faults. |
+| Configuration write under traffic | weakness | The reference model accepts either value for a TLP received between a configuration write and its completion only when both values forward it. Where one of them answers or drops the TLP, the model predicts the old value alone, so `bus_reprogram` moves windows and bus ranges only between ports. |
 | Shared buffer area | weakness | The write skid buffers take about 20,000 flops, and a reader's wait for a bank is not bounded in theory because writes have priority. |
