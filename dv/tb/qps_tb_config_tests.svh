@@ -43,8 +43,10 @@ class qps_test_register_reset extends qps_directed_test;
     bit [31:0] inputs = spec[port].input_mask(offset);
     qps_dll link = env.dll[port];
     bit open_port = link.link_up && (link.vif.fc_valid === 1'b1);
+    int lanes = int'(link.vif.link_width);
+    int rate = int'(link.vif.link_speed);
     return (value & ~inputs) |
-        (spec[port].input_value(offset, link.link_up, open_port, link.speed, link.width) & inputs);
+        (spec[port].input_value(offset, link.link_up, open_port, rate, lanes) & inputs);
   endfunction
 
   task compare(int port, int offset, string when);
@@ -716,7 +718,7 @@ endclass
 
 // An INTA queued behind posted writes that wait for host credits, then the drive's link fails
 class qps_test_intx_behind_credits extends qps_intx_test;
-  localparam int WRITES = 24;
+  localparam int WRITES = 48;
   int host_writes;
 
   function new();

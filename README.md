@@ -113,6 +113,10 @@ The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
 | `config_read_data` (both) | failing test | After UR answers alone, the upstream bridge shows the MALFORMED error kind and Fatal Error Detected, which the model does not predict. |
 | `containment` (both) | failing test | A PORT_CLOSED record for a TLP routed toward an already closed port is written to the log of the port that received it instead of the closed port's log, and in the storage build Slot Status does not show Data Link Layer State Changed on some ports after the first link-up. |
 | `reset_mid_traffic` (both) | failing test | A UR answer in the first cycle after reset leaves Device Status clear, and two deliveries are missing after the reset. |
+| `register_reset` (storage) | failing test | Slot Status shows Data Link Layer State Changed clear after the first link-up on ports 1, 3 and 4. |
+| `register_reset` (accelerator) | failing test | The only failures of its run were the testbench's expected Link Status width, since corrected and not yet re-run. |
+| `access_control` (both) | failing test | The reference model predicts QPS_LOG_FULL_DROPS as all records minus the FIFO count, which is wrong after POP. The switch reads 0, as the specification gives. |
+| `bus_reprogram` (storage) | failing test | A completion toward bus 7 left port 2 after a later completion of the same path while bridge 1's bus range changed. The root cause is not yet found. |
 | `intx_aggregate`, `intx_behind_credits` (both) | failing test | INTx consumption at the upstream egress is not yet built, so no Assert_INTx or Deassert_INTx reaches the host. |
 | INTx aggregation | not built | Assert_INTx and Deassert_INTx messages are not yet taken from the head of the upstream posted path, so the configuration unit receives no INTx events. The rule that holds the wires of a closed port clear is in the specification only. |
 | Containment tests at the top level | not built | Link-down during a cut-through write, a trigger during a drain, release with old posted TLPs, upstream link-down (hot reset), Secondary Bus Reset and Link Disable with the surprise trigger, and malformed or nullified tails toward a closed port have no top-level test yet, so DR-6, DR-7, DR-9, DR-11 and the upstream half of DR-10 are covered by unit testbenches and the Murphi models only. |
