@@ -130,6 +130,13 @@ The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
 | `broadcast_slot_empty` (accelerator) | failing test | A log record appears for a broadcast that skips a closed port, which must give no record. |
 | `random` (both, seeds 1 to 3) | failing test | Transmit valid drops inside TLPs whose source had already arrived at its own rate, so beats are not kept back to back while the port is open. Requests and completions with ID-Based Ordering set pass earlier posted writes of their path while the IDO Request Enable or IDO Completion Enable of their ingress bridge is clear (traced in both builds). Only seed 1 of each build was run after the gap check was added. |
 | `random_events` (both, seeds 1 to 3) | failing test | As `random`, and a TLP whose sop follows the eop of a malformed TLP on a downstream port is forwarded instead of being dropped as CONTAINED. After a surprise link-down, CA answers appear that the model does not expect and the port does not come back after its release, which is not yet traced to the model or the RTL. Only accelerator seed 1 was run. |
+| `config_regs` (storage), `unsupported` (both), `broadcast_slot_empty` (accelerator) | failing test | Per-reason record counters, the log head and Secondary Status bits read through configuration reads differ from the reference model after unsupported requests and broadcasts. |
+| `config_read_data` (both) | failing test | After UR answers alone, the upstream bridge shows the MALFORMED error kind and Fatal Error Detected, which the model does not predict. |
+| `register_reset` (storage) | failing test | Slot Status shows Data Link Layer State Changed clear after the first link-up on ports 1, 3 and 4. |
+| `register_reset` (accelerator) | failing test | The only failures of its run were the testbench's expected Link Status width, since corrected and not yet re-run. |
+| `access_control` (both) | failing test | The reference model predicts QPS_LOG_FULL_DROPS as all records minus the FIFO count, which is wrong after POP. The switch reads 0, as the specification gives. |
+| `bus_reprogram` (storage) | failing test | A completion toward bus 7 left port 2 after a later completion of the same path while bridge 1's bus range changed. The root cause is not yet found. |
+| `intx_aggregate`, `intx_behind_credits` (both) | failing test | INTx consumption at the upstream egress is not yet built, so no Assert_INTx or Deassert_INTx reaches the host. |
 | Containment tests at the top level | not built | Link-down during a cut-through write, a trigger during a drain, release with old posted TLPs, upstream link-down (hot reset), Secondary Bus Reset and Link Disable with the surprise trigger, and malformed or nullified tails toward a closed port have no top-level test yet, so DR-6, DR-7, DR-9, DR-11 and the upstream half of DR-10 are covered by unit testbenches and the Murphi models only. |
 | Murphi counterexample tests | not built | The four counterexamples in `doc/models.rst` are described as directed tests but not written yet. The reopen rule they led to (link_up and fc_limit_valid seen low since the close) is specified but not checked at the top level. |
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
@@ -138,4 +145,5 @@ The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
 | `make formal` | failing check | Every proof hit the 120-second limit when `make formal` ran on a machine with a load average near 57 on 8 cores. Run alone with `sby` at a load near 50, four of the five proofs finished in 8 to 73 seconds (see the Formal section of `doc/verification.rst`), and the bounded check of the port path with all three classes found no failure within 8 cycles but took 170 seconds. |
 | `make coverage` | target not measured | The coverage builds did not finish on the loaded machine, so no line or branch figure exists yet. The testbench and RTL contain no cover points, so the cover-point part of the target is missed. |
 | Order queue properties in simulation | check not run | Bound into the order queue unit testbench (seed 1), `cpl_pop_allowed` failed at time 483 because the testbench drains a closed port's FIFOs without ordering, as the egress does, and the checker counted those pops as departures. The pop checks are now in the formal build only, but the corrected binding has not been rebuilt and run, so it is in no file list. |
+| Configuration write under traffic | weakness | The reference model accepts either value for a TLP received between a configuration write and its completion only when both values forward it. Where one of them answers or drops the TLP, the model predicts the old value alone, so `bus_reprogram` moves windows and bus ranges only between ports. |
 | Shared buffer area | weakness | The write skid buffers take about 20,000 flops, and a reader's wait for a bank is not bounded in theory because writes have priority. |
