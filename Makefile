@@ -2,8 +2,15 @@
 
 SHELL := /bin/bash
 export TMPDIR := /tmp
-JOBS ?= $(shell nproc)
+export JOBS ?= $(shell nproc)
 BUILDS := storage accel
+
+# Cache C++ objects inside the clone, so that testbench rebuilds and mutants share them
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 .PHONY: all lint elab test model synth mutants clean
 

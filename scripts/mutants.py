@@ -2,7 +2,6 @@
 """Planted-fault (mutant) table: draw lines once, then run each mutant on a copy."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shutil
@@ -113,7 +112,8 @@ def read_table():
         return [dict(zip(header, line.rstrip("\n").split("\t"))) for line in handle if line.strip()]
 
 
-def run_one(row):
+def prepare(row):
+    """Copy the sources and plant the row's fault; return the reason it cannot run, if any."""
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -125,58 +125,156 @@ def run_one(row):
     number = int(row["line"])
     matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
     if not matches:
-        return row, "line-gone", ""
+        return "line gone"
     index = min(matches, key=lambda candidate: abs(candidate + 1 - number))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    unit = row["test"][len("unit_"):]
-    build = subprocess.run(
-        ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-         "-O2", "-j", "2", "-f", f"dv/unit/{unit}/files.f", "--top-module", f"qps_tb_{unit}",
-         "-Mdir", "obj"], cwd=work, capture_output=True, text=True)
-    if build.returncode != 0:
-        return row, "no-build", build.stderr[-400:]
+    return None
+
+
+def write_pool(rows, units):
+    """Write one makefile that builds and runs the unmutated testbenches, then every mutant."""
+    verilate = os.path.join(ROOT, "scripts", "verilate.sh")
+    run_flags = "+seed=1 +verilator+seed+1 +verilator+rand+reset+2"
+    text = ["all:"]
+    for unit in units:
+        work = os.path.join("base", unit)
+        text += [f"all: {work}/run.rc",
+                 f"{work}/build.rc:",
+                 f"\t+@echo 'mutants: building the {unit} testbench'; mkdir -p {work}; "
+                 f"cd {ROOT} && {verilate} qps_tb_{unit} build/mutants/{work}/obj "
+                 f"-f dv/unit/{unit}/files.f >build/mutants/{work}/build.log 2>&1; "
+                 f"echo $$? >build/mutants/{work}/build.rc",
+                 f"{work}/run.rc: {work}/build.rc",
+                 f"\t@cd {work} && timeout 900 obj/Vqps_tb_{unit} {run_flags} >run.log 2>&1; "
+                 f"echo $$? >run.rc"]
+    for row in rows:
+        unit = row["test"][len("unit_"):]
+        work = row["id"]
+        # Order the mutant after the unmutated build so that the compiler cache holds its objects
+        text += [f"all: {work}/run.rc",
+                 f"{work}/build.rc: | base/{unit}/build.rc",
+                 f"\t+@echo 'mutants: building {work}'; cd {work} && {verilate} qps_tb_{unit} obj "
+                 f"-f dv/unit/{unit}/files.f >build.log 2>&1; echo $$? >build.rc",
+                 f"{work}/run.rc: {work}/build.rc",
+                 f"\t@cd {work} && if [ \"$$(cat build.rc)\" = 0 ]; then "
+                 f"echo 'mutants: running {work}'; "
+                 f"timeout 900 obj/Vqps_tb_{unit} {run_flags} >run.log 2>&1; echo $$? >run.rc; "
+                 f"else echo build-error >run.rc; fi"]
+    pool = os.path.join(ROOT, "build", "mutants", "pool.mk")
+    with open(pool, "w") as handle:
+        handle.write("\n".join(text) + "\n")
+    return pool
+
+
+def read_text(path):
     try:
-        run = subprocess.run([f"obj/Vqps_tb_{unit}", "+seed=1", "+verilator+seed+1",
-                              "+verilator+rand+reset+2"], cwd=work, capture_output=True,
-                             text=True, timeout=900)
-    except subprocess.TimeoutExpired:
-        return row, "timeout", ""
-    passed = run.returncode == 0 and re.search(r": \d+ passed, 0 failed$", run.stdout, re.M)
-    return row, ("survived" if passed else "killed"), run.stdout[-300:]
+        with open(path) as handle:
+            return handle.read()
+    except OSError:
+        return None
 
 
-def run(jobs):
+def outcome_of(work):
+    """Return the outcome of a finished run folder and its last log lines."""
+    build = read_text(os.path.join(work, "build.rc"))
+    status = read_text(os.path.join(work, "run.rc"))
+    log = read_text(os.path.join(work, "run.log")) or ""
+    tail = "\n".join(log.strip().splitlines()[-3:])
+    if build is None or build.strip() != "0":
+        text = read_text(os.path.join(work, "build.log")) or ""
+        return "build error", text.strip()[-400:]
+    if status is None:
+        return "no exit status", tail
+    status = status.strip()
+    if status == "124":
+        return "time-out", tail
+    if status == "0" and re.search(r": \d+ passed, 0 failed$", log, re.M):
+        return "passed", tail
+    return "failed", tail
+
+
+def run(jobs, only):
     enabled = set()
     if os.path.exists(ENABLED):
         with open(ENABLED) as handle:
             enabled = {line.split()[0] for line in handle if line.strip() and line[0] != "#"}
-    rows = [row for row in read_table() if row["unit"] in enabled]
+    if only:
+        enabled &= set(only)
+    table = read_table()
+    rows = [row for row in table if row["unit"] in enabled]
     print(f"mutants: {len(rows)} rows of units {sorted(enabled)} run; planted test bugs on copies")
-    counts = {"killed": 0, "survived": 0, "waived": 0, "known": 0, "error": 0}
-    waivers = [row for row in read_table() if row["waiver"].startswith("waived:")]
+    waivers = [row for row in table if row["waiver"].startswith("waived:")]
     if len(waivers) > 2:
         print(f"mutants: {len(waivers)} rows waived, at most 2 are allowed")
         return 1
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, outcome, detail in pool.map(run_one, rows):
-            if outcome == "survived" and row["waiver"].startswith("waived:"):
-                outcome = "waived"
-            elif outcome == "survived" and row["waiver"].startswith("known issue:"):
-                outcome = "known"
-            key = outcome if outcome in counts else "error"
-            counts[key] += 1
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} "
-                  f"'{row['old']}' -> '{row['new']}': {outcome}")
-            if key == "error":
-                print(detail)
-    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
+
+    # Plant every fault in its own copy
+    root = os.path.join(ROOT, "build", "mutants")
+    shutil.rmtree(root, ignore_errors=True)
+    os.makedirs(root)
+    unplanted = {}
+    for row in rows:
+        reason = prepare(row)
+        if reason:
+            unplanted[row["id"]] = reason
+    planted = [row for row in rows if row["id"] not in unplanted]
+    units = sorted({row["test"][len("unit_"):] for row in planted})
+
+    # Build and run everything in one job pool
+    pool = write_pool(planted, units)
+    print(f"mutants: {len(units)} unmutated testbenches and {len(planted)} mutants on {jobs} jobs",
+          flush=True)
+    subprocess.run(["make", "-k", "-j", str(jobs), "-C", root, "-f", pool, "all"])
+
+    # Every unmutated testbench must pass, or its rows prove nothing
+    broken = {}
+    for unit in units:
+        outcome, tail = outcome_of(os.path.join(root, "base", unit))
+        if outcome != "passed":
+            broken[unit] = outcome
+            print(f"mutants: the unmutated {unit} testbench {outcome}, so its rows cannot count")
+            print(tail)
+
+    counts = {"caught": 0, "survived": 0, "waived": 0, "known": 0, "not run": 0, "listed": 0}
+    for row in rows:
+        unit = row["test"][len("unit_"):]
+        waived = row["waiver"].startswith("waived:")
+        listed = row["waiver"].startswith("known issue:")
+        tail = ""
+        if row["id"] in unplanted:
+            outcome, verdict = unplanted[row["id"]], "not run"
+        elif unit in broken:
+            outcome, verdict = f"unmutated testbench {broken[unit]}", "not run"
+        else:
+            outcome, tail = outcome_of(os.path.join(root, row["id"]))
+            if outcome == "failed":
+                verdict = "caught"
+                if waived or listed:
+                    verdict = "listed"
+                    outcome = "caught, but the row is listed as a survivor"
+            elif outcome == "passed":
+                verdict = "waived" if waived else "known" if listed else "survived"
+            else:
+                verdict = "not run"
+        counts[verdict] += 1
+        label = {"caught": "caught", "survived": "SURVIVED", "waived": "waived (survived)",
+                 "known": "survived, listed as a known issue", "not run": "NOT RUN",
+                 "listed": "LISTED-BUT-CAUGHT"}[verdict]
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} "
+              f"'{row['old']}' -> '{row['new']}': {label} ({outcome})")
+        if verdict in ("caught", "listed") and tail:
+            print("    " + tail.splitlines()[-1])
+        elif verdict in ("survived", "not run") and tail:
+            print("    " + tail.replace("\n", "\n    "))
+
+    print(f"mutants: {counts['caught']} caught, {counts['survived']} survived, "
           f"{counts['waived']} waived, {counts['known']} known survivors, "
-          f"{counts['error']} not run")
-    failed = counts["survived"] + counts["error"]
-    print(f"mutants: {counts['killed'] + counts['waived']} passed, {failed} failed")
+          f"{counts['not run']} not run, {counts['listed']} listed but caught")
+    failed = counts["survived"] + counts["not run"] + counts["listed"] + len(broken)
+    print(f"mutants: {counts['caught'] + counts['waived']} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
 
@@ -185,12 +283,14 @@ def main():
     parser.add_argument("command", choices=["draw", "run"])
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="qinling")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int,
+                        default=int(os.environ.get("JOBS") or os.cpu_count() or 2))
+    parser.add_argument("--unit", action="append", help="run only the rows of this unit")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.seed)
         return 0
-    return run(args.jobs)
+    return run(args.jobs, args.unit)
 
 
 if __name__ == "__main__":
