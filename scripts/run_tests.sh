@@ -2,42 +2,27 @@
 # Build and run every unit and top-level test
 set -uo pipefail
 cd "$(dirname "$0")/.."
+export TMPDIR=/tmp
 jobs=${JOBS:-$(nproc)}
-vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique -j 2)
 logs=build/logs
+pool=build/tests.mk
 mkdir -p "$logs" build/unit
-rm -f "$logs"/*.rc
+rm -f "$logs"/*.rc "$logs"/*.log
 
-# Build one testbench: name, top module, object folder, then Verilator arguments
-build_one() {
-  local name=$1 top=$2 dir=$3
-  shift 3
-  echo "build: $name"
-  verilator "${vflags[@]}" "$@" --top-module "$top" -Mdir "$dir" >"$logs/build_$name.log" 2>&1
-  echo $? >"$logs/build_$name.rc"
-}
-
-# Build every testbench in parallel
+# Builds, longest first: name, top module, object folder, Verilator arguments
+builds=("tb_storage qps_tb_top build/tb_storage -DQPS_BUILD_STORAGE -f rtl/qps_storage.f -f dv/tb/tb.f"
+        "tb_accel qps_tb_top build/tb_accel -DQPS_BUILD_ACCEL -f rtl/qps_accel.f -f dv/tb/tb.f")
+for unit in ingress egress tlp_gen contain config buffer route order_queue; do
+  [ -f "dv/unit/$unit/files.f" ] && builds+=("unit_$unit qps_tb_$unit build/unit/$unit -f dv/unit/$unit/files.f")
+done
 for dir in dv/unit/*/; do
   unit=$(basename "$dir")
   [ -f "$dir/files.f" ] || continue
-  build_one "unit_$unit" "qps_tb_$unit" "build/unit/$unit" -f "$dir/files.f" &
+  printf '%s\n' "${builds[@]}" | grep -q "^unit_$unit " || builds+=("unit_$unit qps_tb_$unit build/unit/$unit -f $dir/files.f")
 done
-for build in storage accel; do
-  build_one "tb_$build" qps_tb_top "build/tb_$build" -D"QPS_BUILD_${build^^}" \
-    -f "rtl/qps_${build}.f" -f dv/tb/tb.f &
-done
-wait
 
-# List every run: name, executable, arguments
+# Runs, top level first: name, executable, arguments
 runs=()
-for dir in dv/unit/*/; do
-  unit=$(basename "$dir")
-  [ -f "$dir/files.f" ] || continue
-  for seed in 1 2; do
-    runs+=("unit_${unit}_$seed build/unit/$unit/Vqps_tb_$unit +seed=$seed +verilator+seed+$seed")
-  done
-done
 while read -r test_build test seeds; do
   for build in storage accel; do
     [ "$test_build" = "$build" ] || [ "$test_build" = "both" ] || continue
@@ -46,33 +31,43 @@ while read -r test_build test seeds; do
     done
   done
 done < <(grep -v '^#' dv/tests.txt | awk 'NF')
-
-# Enumerate each build with the cocotbext-pcie root complex, beside the other runs
-for build in storage accel; do
-  (
-    echo "run: cocotb_$build"
-    timeout 2400 python3 dv/cocotb/run_enumerate.py "$build" >"$logs/cocotb_$build.log" 2>&1
-    echo $? >"$logs/cocotb_$build.rc"
-  ) &
+for build in "${builds[@]}"; do
+  read -r name top dir _ <<<"$build"
+  [[ "$name" == unit_* ]] || continue
+  for seed in 1 2 3; do
+    runs+=("${name}_$seed $dir/V$top +seed=$seed +verilator+seed+$seed")
+  done
 done
 
-# Run them in parallel, each with a time limit
-run_one() {
-  local name=$1 binary=$2
-  shift 2
-  if [ ! -x "$binary" ]; then
-    echo "no executable" >"build/logs/$name.log"
-    echo 127 >"build/logs/$name.rc"
-    return
-  fi
-  echo "run: $name"
-  timeout 900 "$binary" "$@" +verilator+rand+reset+2 >"build/logs/$name.log" 2>&1
-  echo $? >"build/logs/$name.rc"
-}
-export -f run_one
-printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
-wait
+# Write the job pool as a makefile so that every C++ compile shares one job server
+{
+  echo "all:"
+  for build in cocotb_storage cocotb_accel; do
+    echo "all: $logs/$build.rc"
+    echo "$logs/$build.rc:"
+    echo "	+@echo 'run: $build'; timeout 2400 python3 dv/cocotb/run_enumerate.py ${build#cocotb_} >$logs/$build.log 2>&1; echo \$\$? >\$@"
+  done
+  for build in "${builds[@]}"; do
+    read -r name top dir arguments <<<"$build"
+    echo "all: $dir/V$top"
+    echo ".PHONY: $dir/V$top"
+    echo "$dir/V$top:"
+    echo "	+@echo 'build: $name'; scripts/verilate.sh $top $dir $arguments >$logs/build_$name.log 2>&1;" \
+         "echo \$\$? >$logs/build_$name.rc"
+  done
+  for run in "${runs[@]}"; do
+    read -r name binary arguments <<<"$run"
+    echo "all: $logs/$name.rc"
+    echo "$logs/$name.rc: | $binary"
+    echo "	@echo 'run: $name'; timeout 900 $binary $arguments +verilator+rand+reset+2 >$logs/$name.log 2>&1;" \
+         "echo \$\$? >\$@"
+  done
+} >"$pool"
 
+# Run the pool, going on past failures
+echo "tests: ${#builds[@]} builds and $((${#runs[@]} + 2)) runs on $jobs jobs"
+make -k -j "$jobs" -f "$pool" all
+echo "tests: pool finished"
 
 # Known failing tests stay in the suite and are reported, but do not fail the run
 mapfile -t known_list < <(grep -v '^#' dv/known_failing.txt 2>/dev/null | awk 'NF {print $1}')
@@ -82,32 +77,57 @@ is_known() {
   return 1
 }
 
+# Judge every expected build and run, so that a missing log or status is a failure
 passed=0
 failed=0
 known=0
-for rc_file in "$logs"/*.rc; do
-  name=$(basename "$rc_file" .rc)
-  log="$logs/$name.log"
-  rc=$(cat "$rc_file")
-  if [[ "$name" == build_* ]]; then
-    if [ "$rc" -ne 0 ]; then
-      failed=$((failed + 1))
-      echo "FAIL $name (log: $log)"
-      tail -5 "$log"
-    fi
-    continue
+listed_passing=0
+ran=()
+for build in "${builds[@]}"; do
+  read -r name _ <<<"$build"
+  rc=$(cat "$logs/build_$name.rc" 2>/dev/null || echo missing)
+  if [ "$rc" != 0 ]; then
+    failed=$((failed + 1))
+    echo "FAIL build_$name (status $rc, log: $logs/build_$name.log)"
+    tail -5 "$logs/build_$name.log" 2>/dev/null
   fi
-  grep -hE '^MEASURED' "$log" | sed "s/^/$name: /"
-  if [ "$rc" -eq 0 ] && grep -qE ': [0-9]+ passed, 0 failed$' "$log"; then
-    passed=$((passed + 1))
-    echo "PASS $name"
-  elif is_known "$name"; then
+done
+for run in "${runs[@]}" "cocotb_storage" "cocotb_accel"; do
+  read -r name _ <<<"$run"
+  ran+=("$name")
+  log="$logs/$name.log"
+  rc=$(cat "$logs/$name.rc" 2>/dev/null || echo missing)
+  grep -hE '^MEASURED' "$log" 2>/dev/null | sed "s/^/$name: /"
+  if [ "$rc" = 0 ] && grep -qE ': [0-9]+ passed, 0 failed$' "$log"; then
+    if is_known "$name"; then
+      listed_passing=$((listed_passing + 1))
+      failed=$((failed + 1))
+      echo "LISTED-BUT-PASSES $name (remove it from dv/known_failing.txt and the README)"
+    else
+      passed=$((passed + 1))
+      echo "PASS $name"
+    fi
+  elif is_known "$name" && [ "$rc" != missing ] && [ "$rc" != 124 ]; then
     known=$((known + 1))
     echo "KNOWN-FAIL $name (listed in dv/known_failing.txt)"
   else
     failed=$((failed + 1))
-    echo "FAIL $name (log: $log)"
-    tail -5 "$log"
+    case $rc in
+      missing) reason="no exit status" ;;
+      124) reason="wall-clock time-out" ;;
+      0) reason="no passing summary line" ;;
+      *) reason="exit status $rc" ;;
+    esac
+    echo "FAIL $name ($reason, log: $log)"
+    tail -5 "$log" 2>/dev/null
+  fi
+done
+
+# Report listed names that no run has
+for item in "${known_list[@]}"; do
+  if ! printf '%s\n' "${ran[@]}" | grep -qx "$item"; then
+    failed=$((failed + 1))
+    echo "LISTED-BUT-NOT-RUN $item"
   fi
 done
 
