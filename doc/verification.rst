@@ -12,11 +12,20 @@ Running the tests
 
 ``make test`` builds every unit testbench and the top-level testbench of
 both builds with Verilator, runs them on fixed seeds with random initial
-state (``+verilator+rand+reset+2``) and assertions on, and then runs the
-cocotb enumeration test of both builds. Every test prints its progress and
-ends with a line ``<test>: N passed, M failed``. The run ends with a summary
-line, and it fails if any test fails that is not listed in
-``dv/known_failing.txt``.
+state (``+verilator+rand+reset+2``) and assertions on, and runs the cocotb
+enumeration test of both builds. Every test prints its progress and ends
+with a line ``<test>: N passed, M failed``. A run passes only if it exits
+with status 0 and prints that line with no failures. A missing log or exit
+status, a crash, a build error and the 900 s wall-clock limit all count as
+failures.
+
+A test listed in ``dv/known_failing.txt`` is reported as ``KNOWN-FAIL`` and
+does not fail the run, unless it hit the wall-clock limit or left no exit
+status. A
+listed test that passes is reported as ``LISTED-BUT-PASSES`` and a listed
+name that no run has as ``LISTED-BUT-NOT-RUN``, and both fail the run, so
+you must remove such a line from the list and from the known issues of the
+README. The run ends with ``tests: N passed, M failed``.
 
 .. list-table::
    :header-rows: 1
@@ -63,8 +72,39 @@ of every unit, half of them in control logic, and each fault was taken from
 the fixed list of operators in ``scripts/mutants.py``. The row names the
 original line, the mutated line and the unit testbench that must catch it.
 ``make mutants`` applies each row to a copy under ``build/mutants/``, builds
-the named testbench and runs it. A row counts as caught when the test fails
-or its cycle watchdog fires. A build error or a wall-clock time-out is not a
-catch. A row leaves the table only if its line no longer exists or it does
-not build, and later draws only add rows. ``dv/mutants_enabled.txt`` lists
-the units whose rows run.
+the named testbench with the flags of ``make test`` and runs it on seed 1.
+It first builds and runs each unmutated unit testbench, and the rows of a
+unit whose unmutated testbench fails are reported as not run. Each row is
+printed as one of these outcomes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Meaning
+     - Fails the run
+   * - caught
+     - the test failed or its cycle watchdog fired
+     - no
+   * - waived (survived)
+     - the test passed on a row waived in the table
+     - no
+   * - survived, listed as a known issue
+     - the test passed on a row listed as a known issue in the table
+     - no
+   * - SURVIVED
+     - the test passed on any other row
+     - yes
+   * - LISTED-BUT-CAUGHT
+     - a waived or listed row was caught, so its entry is out of date
+     - yes
+   * - NOT RUN
+     - a build error, a wall-clock time-out, a missing status or a line
+       that is gone
+     - yes
+
+A build error or a wall-clock time-out is never a catch. A row leaves the
+table only if its line no longer exists or it does not build, and later
+draws only add rows. ``dv/mutants_enabled.txt`` lists the units whose rows
+run. The run ends with ``mutants: N passed, M failed``, where caught and
+waived rows pass.

@@ -74,19 +74,46 @@ The following is built and runs at the top level of both builds:
 
 ## Running
 
-The test command is `bash .ci/run`. It installs cocotb 2.1.0 and
-cocotbext-pcie 0.2.16 with pip and runs `make lint`, `make elab`,
-`make test` and `make mutants`. The tools are Verilator 5.052, slang and
-Yosys with its slang frontend, which the machine image provides.
+The test command is `bash .ci/run`. It installs ccache with apt-get and
+cocotb 2.1.0 and cocotbext-pcie 0.2.16 with pip, then runs `make lint`,
+`make elab`, `make test` and `make mutants` in that order, prints the wall
+time and load of each phase (`phase lint: <seconds> s`), and ends with one line
+`N passed, M failed` that adds the counts of the test and mutant runners and
+counts a failed lint or elab phase as one failure. The run fails if any phase
+fails. The tools are Verilator 5.052, slang and Yosys with its slang
+frontend, which the machine image provides.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds (waivers with reasons in `scripts/waivers.vlt`) |
-| `make elab` | Yosys elaboration of both builds, failing on any latch, async-load flop, combinational loop, undriven or multiply driven net |
-| `make test` | Unit testbenches, top-level tests of both builds and the cocotb enumeration test |
+| `make lint` | Verilator `-Wall` and slang on both builds side by side (waivers with reasons in `scripts/waivers.vlt`) |
+| `make elab` | Yosys elaboration of both builds side by side, failing on any latch, async-load flop, combinational loop, undriven or multiply driven net |
+| `make test` | Unit testbenches on seeds 1 to 3, top-level tests of both builds and the cocotb enumeration test |
 | `make mutants` | The planted faults of `dv/mutants.tsv`, each on a copy of the RTL |
 | `make model` | The Murphi models with rumur (Debian package `rumur`), outside CI |
 | `make synth` | Synthesis and timing of both builds with the OpenROAD flow for ASAP7, outside CI |
+
+`make test` and `make mutants` each write one makefile of builds and runs
+under `build/` and run it with `make -j $JOBS` (default `nproc`), so every
+Verilator C++ compile and every simulation shares one job server. Builds are
+listed first and the top-level testbenches before the unit testbenches.
+`scripts/verilate.sh` holds the Verilator flags that both targets use, so a
+mutant is built exactly like the testbench it is run against. C++ objects
+are cached with ccache in `build/ccache`. A mutant changes one RTL line, so
+only the few generated files that hold that logic miss the cache (two of
+eight C++ files for a row of the route unit), and the rest of its testbench
+comes from the unmutated build.
+
+Set `JOBS` to limit the parallelism, for example `JOBS=2 bash .ci/run` on a
+two-core machine. `python3 scripts/mutants.py run --unit route` runs the rows
+of one unit.
+
+The run time has not been measured end to end with these scripts. On the
+shared 8-core machine used so far, which was heavily loaded by other builds,
+the earlier serial scripts took 56 s for `make lint` (load average 9) and
+129 s for `make elab` (load average 24), and `make test` had not finished its
+Verilator builds after 80 minutes at a load average of 40 to 58 with memory
+exhausted. With the parallel script, `make lint` took 54 s at a load average
+of 44 to 56. The CI time target therefore stays a known issue.
 
 ## Measured results
 
