@@ -112,8 +112,8 @@ shared 8-core machine used so far, which was heavily loaded by other builds,
 the earlier serial scripts took 56 s for `make lint` (load average 9) and
 129 s for `make elab` (load average 24), and `make test` had not finished its
 Verilator builds after 80 minutes at a load average of 40 to 58 with memory
-exhausted. With the parallel script, `make lint` took 54 s at a load average
-of 44 to 56. The CI time target therefore stays a known issue.
+exhausted. With the parallel scripts, `make lint` took 54 s at a load
+average of 44 to 56 and `make elab` took 57 s at a load average of 37 to 53. The CI time target therefore stays a known issue.
 
 ## Measured results
 
