@@ -196,6 +196,14 @@ def outcome_of(work):
     return "failed", tail
 
 
+def first_failure(path):
+    """Return the first line of a log that reports a failure."""
+    for line in (read_text(path) or "").splitlines():
+        if re.search(r"FAIL|%Error|%Fatal|[1-9]\d* failed|watchdog", line):
+            return line.strip()[:200]
+    return "no failure line in the log"
+
+
 def run(jobs, only):
     enabled = set()
     if os.path.exists(ENABLED):
@@ -266,7 +274,7 @@ def run(jobs, only):
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} "
               f"'{row['old']}' -> '{row['new']}': {label} ({outcome})")
         if verdict in ("caught", "listed") and tail:
-            print("    " + tail.splitlines()[-1])
+            print("    " + first_failure(os.path.join(root, row["id"], "run.log")))
         elif verdict in ("survived", "not run") and tail:
             print("    " + tail.replace("\n", "\n    "))
 
