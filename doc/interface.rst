@@ -77,11 +77,23 @@ Bank reserve                                    129            129
 Shared pool                                     86             232
 ==============================================  =============  =================
 
-The data credits of a class grow in steps of 4 credits, each backed by one
-line from the shared pool, up to 32 times its header credits while the pool
-has lines. When the pool runs low, the switch withholds returned data credits
-of a class above its minimum, which shrinks the class toward its minimum.
-Header credits never change. A reference model therefore cannot predict the
+The data credits of a class (its allowance) are the credits outstanding at
+the partner plus the credits of TLPs that the switch has received and not yet
+returned. The allowance grows in steps of 4 credits, each backed by one line
+taken from the shared pool, up to 32 times the header credits of the class.
+A class grows by one step when the pool is not low and the partner has fewer
+credits left than half the allowance or 64 credits, whichever is smaller.
+Because of the credit round trip, a class that the partner keeps busy grows
+until the pool runs low.
+
+The pool is low from the cycle it holds fewer than 8 free lines until it holds
+24 again. While it is low, no class grows, and in each cycle in which a port
+returns at least 4 data credits to a class above its minimum, the port cuts
+that return by one step and gives the line back to the pool. A class that took
+the pool therefore gives lines back as its TLPs leave, until the pool holds 24
+free lines or the class is at its minimum. A class that stays idle keeps what
+it holds, because credits already advertised cannot be taken back. When fc_valid is low, a class with no credits in use
+gives all its pool lines back. Header credits never change. A reference model therefore cannot predict the
 exact CREDITS_ALLOCATED value. It checks that the credits outstanding at the
 partner (CREDITS_ALLOCATED minus CREDITS_RECEIVED, modulo the field size) are
 exactly H headers and the minimum data credits when FC initialization starts,

@@ -35,13 +35,14 @@ module qps_buffer
     output logic [QPS_LINE_W:0] allocated
 );
 
-  // Skid depth per writer and pool low-water mark
-  // Eight lines hold the worst burst of the allocator: every writer offering
-  // a line in every cycle while the free lines sit in as few banks as the bank
-  // reserve allows. Lines of 512-byte TLPs need at most two.
-  localparam int unsigned SKID_DEPTH = 8;
+  // Skid depth per writer and pool marks
+  // With three writers every waiting line is placed at once, because the bank
+  // reserve keeps three banks eligible. With five writers the depth covers the
+  // burst worked out in the microarchitecture document.
+  localparam int unsigned SKID_DEPTH = (NPORTS <= 3) ? 1 : 8;
   localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
   localparam int unsigned POOL_LOW_LINES = 8;
+  localparam int unsigned POOL_HIGH_LINES = 24;
   localparam int unsigned POOL_LINES = qps_pool_lines(CFG);
   localparam int unsigned WRITER_W = (NPORTS > 1) ? $clog2(NPORTS) : 1;
   localparam int unsigned FREE_PORTS = 2 * NPORTS;
@@ -128,7 +129,7 @@ module qps_buffer
     );
 
     assign pending[w] = !skid_empty[w];
-    assign urgent[w]  = (skid_count[w] >= SKID_COUNT_W'(2));
+    assign urgent[w]  = (32'(skid_count[w]) >= 2);
   end
 
   // Choose banks for the skid heads
@@ -337,7 +338,8 @@ module qps_buffer
       .PORTS(NPORTS),
       .CLASSES(QPS_CLASSES),
       .POOL_LINES(POOL_LINES),
-      .LOW_LINES(POOL_LOW_LINES)
+      .LOW_LINES(POOL_LOW_LINES),
+      .HIGH_LINES(POOL_HIGH_LINES)
   ) u_pool (
       .clk(clk),
       .rst_n(rst_n),

@@ -5,6 +5,7 @@ module qps_buffer_pool #(
     parameter int unsigned CLASSES = 3,
     parameter int unsigned POOL_LINES = 86,
     parameter int unsigned LOW_LINES = 8,
+    parameter int unsigned HIGH_LINES = 24,
     localparam int unsigned COUNT_W = $clog2(POOL_LINES + 1),
     localparam int unsigned RANK_W = $clog2(PORTS + 1),
     localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1,
@@ -20,6 +21,8 @@ module qps_buffer_pool #(
 );
 
   logic [COUNT_W-1:0] avail_q;
+  logic [COUNT_W-1:0] avail_d;
+  logic               low_q;
   logic [  PORTS-1:0] grant_q;
   logic [ PORT_W-1:0] ptr_q;
   logic [  PORTS-1:0] late;
@@ -46,16 +49,21 @@ module qps_buffer_pool #(
       take_count = take_count + RANK_W'(take[p]);
       give_count = give_count + RANK_W'(shrink[p]);
     end
+    avail_d = avail_q - COUNT_W'(take_count) + COUNT_W'(give_count);
   end
 
   // Count pool lines and answer next cycle
+  // The low flag holds from below LOW_LINES until HIGH_LINES are back, so a
+  // class that took the pool gives back several lines before anyone grows.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       avail_q <= COUNT_W'(POOL_LINES);
+      low_q   <= 1'b0;
       grant_q <= '0;
       ptr_q   <= '0;
     end else begin
-      avail_q <= avail_q - COUNT_W'(take_count) + COUNT_W'(give_count);
+      avail_q <= avail_d;
+      low_q   <= (avail_d < COUNT_W'(LOW_LINES)) || (low_q && avail_d < COUNT_W'(HIGH_LINES));
       grant_q <= take;
       ptr_q   <= (ptr_q == PORT_W'(PORTS - 1)) ? '0 : ptr_q + 1'b1;
     end
@@ -79,9 +87,24 @@ module qps_buffer_pool #(
   end
 
   assign grant = grant_q;
-  assign low   = (avail_q < COUNT_W'(LOW_LINES));
+  assign low   = low_q;
 
 `ifndef SYNTHESIS
+  initial
+    assert (LOW_LINES < HIGH_LINES && HIGH_LINES <= POOL_LINES)
+    else
+      $error(
+          "qps_buffer_pool: low and high marks %0d and %0d do not fit a pool of %0d",
+          LOW_LINES,
+          HIGH_LINES,
+          POOL_LINES
+      );
+
+  assert property (@(posedge clk) disable iff (!rst_n) avail_q < COUNT_W'(LOW_LINES) |-> low)
+  else $error("qps_buffer_pool: %0d lines left and the pool is not low", avail_q);
+  assert property (@(posedge clk) disable iff (!rst_n) avail_q >= COUNT_W'(HIGH_LINES) |-> !low)
+  else $error("qps_buffer_pool: %0d lines left and the pool is still low", avail_q);
+
   logic [31:0] grown_total;
   always_comb begin
     grown_total = '0;

@@ -44,6 +44,7 @@ module qps_ingress_credit
 
   localparam qps_fc_t CREDITS = qps_port_credits(CFG, PORT);
   localparam int unsigned STEP = 4;
+  localparam int unsigned GROW_SLACK = 64;
 
   // Class limits
   function automatic logic [DATA_W-1:0] min_data(int unsigned cls);
@@ -64,6 +65,7 @@ module qps_ingress_credit
   logic grow_answer;
   qps_class_e grow_cls;
 
+  logic [QPS_CLASSES-1:0][DATA_W-1:0] grow_slack;
   logic [QPS_CLASSES-1:0] want_grow;
   logic [QPS_CLASSES-1:0] want_shrink;
   logic shrink_now;
@@ -80,12 +82,17 @@ module qps_ingress_credit
     at_minimum = 1'b1;
     for (int unsigned c = 0; c < QPS_CLASSES; c++) if (size[c] != min_data(c)) at_minimum = 1'b0;
 
+    // Grow when the partner has less than half its credits, or two maximum TLPs, left
+    for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
+      grow_slack[c] = (size[c] >> 1) < DATA_W'(GROW_SLACK) ? size[c] >> 1 : DATA_W'(GROW_SLACK);
+    end
+
     for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
       if (fc_valid) begin
         want_shrink[c] = pool_low && size[c] >= min_data(c) + DATA_W'(STEP) &&
             return_data[c] >= RET_DATA_W'(STEP);
         want_grow[c] = !pool_low && size[c] + DATA_W'(STEP) <= max_data(c) &&
-            {data_in_use[c], 1'b0} >= (USE_W + 1)'(size[c]);
+            (USE_W + 1)'(data_in_use[c]) + (USE_W + 1)'(grow_slack[c]) > (USE_W + 1)'(size[c]);
       end else begin
         want_shrink[c] = size[c] >= min_data(c) + DATA_W'(STEP) && data_in_use[c] == '0;
         want_grow[c]   = 1'b0;

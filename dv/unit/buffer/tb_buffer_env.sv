@@ -16,6 +16,7 @@ module qps_tb_buffer_env
   localparam int unsigned POOL_LINES = qps_pool_lines(CFG);
   localparam int unsigned LINE_LIMIT = QPS_LINES - CFG.bank_reserve;
   localparam int unsigned POOL_LOW_LINES = 8;
+  localparam int unsigned POOL_HIGH_LINES = 24;
   localparam int unsigned DONE_TIMEOUT = 64;
   localparam int unsigned GRANT_TIMEOUT = 2000;
   localparam int unsigned REUSE_GAP = 4;
@@ -76,6 +77,8 @@ module qps_tb_buffer_env
 
   // Pool model
   int                         pool_avail;
+  bit                         pool_model_low;
+  int                         pool_band_cycles;
   int                         pool_grown       [   NPORTS] [QPS_CLASSES];
   bit                         last_grow        [   NPORTS];
   bit                         last_shrink      [   NPORTS];
@@ -175,6 +178,7 @@ module qps_tb_buffer_env
       for (int c = 0; c < QPS_CLASSES; c++) pool_grown[p][c] = 0;
     end
     pool_avail = POOL_LINES;
+    pool_model_low = 1'b0;
   endfunction
 
   task automatic idle_inputs();
@@ -256,8 +260,11 @@ module qps_tb_buffer_env
           "pool granted %0d of %0d requests with %0d lines left", grants, requests, pool_avail));
     pool_avail -= grants;
     for (int p = 0; p < NPORTS; p++) if (older_shrink[p]) pool_avail++;
-    check(pool_low == (pool_avail < POOL_LOW_LINES), $sformatf(
-          "pool_low %0b with %0d lines left", pool_low, pool_avail));
+    pool_model_low = (pool_avail < POOL_LOW_LINES) ||
+        (pool_model_low && pool_avail < POOL_HIGH_LINES);
+    if (pool_model_low && pool_avail >= POOL_LOW_LINES) pool_band_cycles++;
+    check(pool_low == pool_model_low, $sformatf(
+          "pool_low %0b with %0d lines left, expected %0b", pool_low, pool_avail, pool_model_low));
 
     // Allocated lines include frees not yet applied
     begin
@@ -450,6 +457,7 @@ module qps_tb_buffer_env
     cycle = 0;
     max_done_wait = 0;
     max_waiting = 0;
+    pool_band_cycles = 0;
     free_only_target = 0;
     no_frees = 0;
     pool_exhaust = 0;
@@ -512,6 +520,10 @@ module qps_tb_buffer_env
     run_cycles(2);
     set_phase(30, 30, 100, 300);
     run_cycles(2000);
+
+    check(pool_band_cycles > 0, "the pool never stayed low between its low and high marks");
+    $display("[%s] cycle %0d: pool low between the marks for %0d cycles", NAME, cycle,
+             pool_band_cycles);
 
     $display("[%s] cycle %0d: drain", NAME, cycle);
     set_phase(0, 0, 0, 0);
