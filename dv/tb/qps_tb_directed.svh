@@ -182,7 +182,6 @@ class qps_test_throughput extends qps_directed_test;
   localparam int COMPLETION_BYTES = 512;
 
   int slow_port;
-  bit drain_pool;
   bit [15:0] reader;
   bit running;
   int remaining[int];
@@ -196,10 +195,9 @@ class qps_test_throughput extends qps_directed_test;
   int gap_cycles;
   int reads_done;
 
-  function new(string name, int slow_port = 0, bit drain_pool = 1'b0);
+  function new(string name, int slow_port = 0);
     super.new(name);
     this.slow_port = slow_port;
-    this.drain_pool = drain_pool;
     reader = make_id(0, 0, 1);
     first_sop = -1;
     window_start = -1;
@@ -304,47 +302,20 @@ class qps_test_throughput extends qps_directed_test;
     end
   endtask
 
-  // Posted burst from the root complex, so the upstream posted class takes the shared pool
-  task grow_posted_credits();
-    qps_dll_rx rx = env.dll[0].rx;
-    int minimum = initial_data_credits(0, CLASS_P);
-    int count = 24 * NUM_DOWN;
-    int available;
-    int allocated;
-    int most = 0;
-    note($sformatf("posted burst of %0d writes of 512 bytes from port 0", count));
-    for (int i = 0; i < count; i++) begin
-      bit [63:0] address = address_in(1 + i % NUM_DOWN, 1'b0, 512 * (i / NUM_DOWN));
-      void'(send(0, new_mem_write(address, 512, root())));
-    end
-
-    // Credits outstanding at the partner, sampled while the burst runs
-    while (rx.pending.size() > 0 || rx.current != null) begin
-      env.wait_cycles(1);
-      allocated = (rx.adv_d[CLASS_P] - rx.consumed_d[CLASS_P]) & 12'hfff;
-      if (allocated > most) most = allocated;
-    end
-    settle();
-    available = (rx.adv_d[CLASS_P] - rx.consumed_d[CLASS_P]) & 12'hfff;
-    note($sformatf(
-         "upstream posted data credits: at most %0d during the burst, %0d after it (minimum %0d)",
-         most,
-         available,
-         minimum
-         ));
-    check(most > minimum || available > minimum, $sformatf(
-          "upstream posted data credits never grew above %0d, so the shared pool was not taken",
-          minimum
-          ));
+  // Work done before the reads start, and how the figure is labelled
+  virtual task before_reads();
   endtask
+
+  virtual function string condition();
+    return (slow_port != 0) ? $sformatf(" with port %0d at Gen1", slow_port) : "";
+  endfunction
 
   virtual task body();
     real rate;
-    string condition;
     int waited = 0;
     configure();
     for (int p = 1; p < NUM_PORTS; p++) env.endpoint[p].auto_complete = 1'b0;
-    if (drain_pool) grow_posted_credits();
+    before_reads();
 
     // Start the reads and wait for the first completion at the upstream port
     fork
@@ -377,10 +348,8 @@ class qps_test_throughput extends qps_directed_test;
     running = 1'b0;
 
     rate = real'(window_bytes) / real'(WINDOW);
-    condition = (slow_port != 0) ? $sformatf(" with port %0d at Gen1", slow_port) :
-        drain_pool ? " after a posted burst" : "";
     $display("MEASURED throughput%s %.1f bytes/cycle over %0d cycles (target at least 48)",
-             condition, rate, WINDOW);
+             condition(), rate, WINDOW);
     check(rate >= 48.0, $sformatf(
           "upstream egress carried %.1f bytes/cycle, target at least 48", rate));
     note($sformatf(
@@ -393,6 +362,133 @@ class qps_test_throughput extends qps_directed_test;
           "%0d TLPs from drives at least at their negotiated rate left the upstream port with gaps",
           gap_tlps
           ));
+  endtask
+endclass
+
+// Upstream posted credits take the shared pool, give part of it back, then the reads run
+class qps_test_throughput_pool_drained extends qps_test_throughput;
+  // Credit rules of the storage build, from the interface specification (Credits and buffer)
+  localparam int POOL_LINES = 86;
+  localparam int POOL_LOW = 8;
+  localparam int POOL_HIGH = 24;
+  localparam int STEP = 4;
+  localparam int GUARANTEED_LINES = 96;
+  localparam int WRITE_BYTES = 256;
+  localparam int DRIVE_POSTED_CREDITS = 64;
+  localparam int STUCK_CYCLES = 600;
+
+  bit counting;
+  int delivered_credits;
+  int peak_allowance;
+  int idle_allowance;
+  int peak_allocated;
+
+  function new();
+    super.new("throughput_pool_drained");
+  endfunction
+
+  // Drives take only a few posted writes before they hold their credits
+  virtual function void prepare();
+    super.prepare();
+    for (int p = 1; p < NUM_PORTS; p++) env.dll[p].tx.init_d[CLASS_P] = DRIVE_POSTED_CREDITS;
+  endfunction
+
+  virtual function string condition();
+    return " with the pool drained";
+  endfunction
+
+  virtual function void on_delivered(int port, qps_tlp tlp);
+    super.on_delivered(port, tlp);
+    if (counting && port != 0 && tlp.is_mem_write() && tlp.requester_id == root())
+      delivered_credits += tlp.data_credits();
+  endfunction
+
+  // Data credits of the class: outstanding at the partner plus those held in the switch
+  function int allowance(int start_consumed);
+    qps_dll_rx rx = env.dll[0].rx;
+    int outstanding = (rx.adv_d[CLASS_P] - rx.consumed_d[CLASS_P]) & 12'hfff;
+    int received = (rx.consumed_d[CLASS_P] - start_consumed) & 12'hfff;
+    return outstanding + received - delivered_credits;
+  endfunction
+
+  function int lines_allocated(bit [31:0] value);
+    return int'(value[26:16]);
+  endfunction
+
+  // Feed writes while they fit, until none has fit for a while
+  task grow();
+    qps_dll_rx rx = env.dll[0].rx;
+    int minimum = initial_data_credits(0, CLASS_P);
+    int start_consumed = rx.consumed_d[CLASS_P];
+    int quiet = 0;
+    int sent = 0;
+    bit [31:0] value;
+    note($sformatf("drives hold their credits, port 0 sends %0d-byte writes while they fit",
+                   WRITE_BYTES));
+    for (int p = 1; p < NUM_PORTS; p++) env.dll[p].tx.hold_returns = 1'b1;
+    counting = 1'b1;
+    delivered_credits = 0;
+    peak_allowance = 0;
+    while (quiet < STUCK_CYCLES) begin
+      bit [63:0] address = address_in(1 + sent % NUM_DOWN, 1'b0, WRITE_BYTES * (sent / NUM_DOWN));
+      qps_tlp write = new_mem_write(address, WRITE_BYTES, root());
+      if (rx.pending.size() == 0 && rx.current == null && rx.fits(rx.usable_h, rx.usable_d, write))
+      begin
+        void'(send(0, write));
+        sent++;
+        quiet = 0;
+      end else begin
+        quiet++;
+      end
+      env.wait_cycles(1);
+      if (allowance(start_consumed) > peak_allowance) peak_allowance = allowance(start_consumed);
+      if (sent % 16 == 0 && quiet == 1)
+        note($sformatf("%0d writes sent, posted data credits of the class %0d",
+                       sent, allowance(start_consumed)));
+    end
+    note($sformatf("%0d writes sent, %0d data credits delivered to the drives, none fits now",
+                   sent, delivered_credits));
+
+    // The class grew into the pool, within the pool
+    read_bridge(0, REG_BUF_STATUS, value);
+    peak_allocated = lines_allocated(value);
+    $display("MEASURED upstream posted data credits grew to %0d (minimum %0d, pool of %0d lines), %0d lines allocated",
+             peak_allowance, minimum, POOL_LINES, peak_allocated);
+    check(peak_allowance > minimum, $sformatf(
+          "upstream posted data credits reached %0d, never above the minimum of %0d",
+          peak_allowance, minimum));
+    check(peak_allowance <= minimum + STEP * POOL_LINES, $sformatf(
+          "upstream posted data credits reached %0d, beyond the minimum plus the pool (%0d)",
+          peak_allowance, minimum + STEP * POOL_LINES));
+    check(peak_allowance <= maximum_data_credits(0, CLASS_P), $sformatf(
+          "upstream posted data credits reached %0d, beyond the maximum of %0d",
+          peak_allowance, maximum_data_credits(0, CLASS_P)));
+    check(peak_allocated > GUARANTEED_LINES, $sformatf(
+          "%0d lines allocated for held posted writes, not above the %0d guaranteed lines",
+          peak_allocated, GUARANTEED_LINES));
+
+    // Release the drives; the returns shrink the class while the pool is low
+    note("drives return their credits");
+    for (int p = 1; p < NUM_PORTS; p++) env.dll[p].tx.hold_returns = 1'b0;
+    settle();
+    counting = 1'b0;
+    idle_allowance = (rx.adv_d[CLASS_P] - rx.consumed_d[CLASS_P]) & 12'hfff;
+    $display("MEASURED upstream posted data credits shrank from %0d to %0d at idle (minimum %0d)",
+             peak_allowance, idle_allowance, minimum);
+    check(idle_allowance >= minimum, $sformatf(
+          "upstream posted data credits at idle %0d, below the minimum of %0d",
+          idle_allowance, minimum));
+    check(idle_allowance <= peak_allowance - STEP * (POOL_HIGH - POOL_LOW), $sformatf(
+          "upstream posted data credits at idle %0d, not %0d below the peak of %0d",
+          idle_allowance, STEP * (POOL_HIGH - POOL_LOW), peak_allowance));
+    check(idle_allowance > minimum, $sformatf(
+          "upstream posted data credits at idle %0d, so the pool is not held by the idle port",
+          idle_allowance));
+    check_buffer(1'b1, "after the posted writes");
+  endtask
+
+  virtual task before_reads();
+    grow();
   endtask
 endclass
 
@@ -1486,7 +1582,7 @@ endclass
 // Throughput scenario with one drive trained at Gen1
 class qps_test_slow_drive extends qps_test_throughput;
   function new();
-    super.new("slow_drive", 2, 1'b0);
+    super.new("slow_drive", 2);
   endfunction
 endclass
 
@@ -1972,7 +2068,7 @@ class qps_directed_registry;
         return selected;
       end
       "throughput_pool_drained": begin
-        qps_test_throughput selected = new("throughput_pool_drained", 0, 1'b1);
+        qps_test_throughput_pool_drained selected = new();
         return selected;
       end
       "slow_drive": begin
