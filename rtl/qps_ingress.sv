@@ -105,7 +105,6 @@ module qps_ingress
     qps_reason_e             cut_reason;
     logic                    length_bad;
     logic [QPS_DWORDS_W-1:0] dwords;
-    logic [WIDTH-1:0]        data;
   } beat_t;
 
   typedef struct packed {
@@ -215,7 +214,6 @@ module qps_ingress
     accept = rx_valid && fc_valid;
     s0 = '0;
     s0.dwords = rx_dwords;
-    s0.data = rx_data;
     s0.cut_reason = QPS_RSN_TRUNCATED;
     s0_contained = contain_drop;
     s0_index = rx_sop ? '0 : index;
@@ -271,6 +269,11 @@ module qps_ingress
   beat_t s1;
   logic s1_contained;
   logic [INDEX_W-1:0] s1_index;
+  logic [WIDTH-1:0] s1_data;
+  logic [WIDTH-1:0] s2_data;
+  logic [WIDTH-1:0] s3_data;
+  logic [WIDTH-1:0] s4_data;
+  logic [WIDTH-1:0] s5_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,6 +287,16 @@ module qps_ingress
     end
   end
 
+  // Carry beat data beside the stage valids
+  // Data flops have no reset; every reader qualifies them with the stage valid.
+  always_ff @(posedge clk) begin
+    if (s0.valid) s1_data <= rx_data;
+    if (s1.valid) s2_data <= s1_data;
+    if (s2.valid) s3_data <= s2_data;
+    if (s3.valid) s4_data <= s3_data;
+    if (s4.valid) s5_data <= s4_data;
+  end
+
   // Stage 2: header decode
   info_t decode;
   logic [TOTAL_W-1:0] decode_dw;
@@ -291,7 +304,7 @@ module qps_ingress
   always_comb begin
     logic [QPS_HDR_BITS-1:0] hdr;
     logic [10:0] payload_dw;
-    hdr = s1.data[QPS_HDR_BITS-1:0];
+    hdr = s1_data[QPS_HDR_BITS-1:0];
     if (!qps_hdr_is_4dw(hdr)) hdr[127:96] = '0;
     if (s1.eop) begin
       for (int unsigned i = 0; i < 4; i++) if (QPS_DWORDS_W'(i) >= s1.dwords) hdr[32*i+:32] = '0;
@@ -301,7 +314,7 @@ module qps_ingress
     decode.cls = qps_hdr_class(hdr);
     decode.credits = TLP_DATA_W'((payload_dw + 11'd3) >> 2);
     decode.lines = qps_payload_lines(payload_dw, qps_hdr_td(hdr));
-    decode.inline_dw = qps_hdr_is_4dw(hdr) ? s1.data[128+:32] : s1.data[96+:32];
+    decode.inline_dw = qps_hdr_is_4dw(hdr) ? s1_data[128+:32] : s1_data[96+:32];
     decode.hdr_4dw = qps_hdr_is_4dw(hdr);
     decode.has_data = qps_hdr_has_data(hdr);
     decode.digest = qps_hdr_td(hdr);
@@ -321,13 +334,16 @@ module qps_ingress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2 <= '0;
-      info2 <= '0;
       s2_dw <= '0;
     end else begin
       s2 <= s1;
-      if (s1.valid && s1.sop) info2 <= decode;
       s2_dw <= decode_dw;
     end
+  end
+
+  // Header copies, loaded at sop and read only with a valid beat
+  always_ff @(posedge clk) begin
+    if (s1.valid && s1.sop) info2 <= decode;
   end
 
   // Routing request
@@ -355,13 +371,15 @@ module qps_ingress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s3 <= '0;
-      info3 <= '0;
       s3_dw <= '0;
     end else begin
       s3 <= s2;
-      info3 <= info2;
       s3_dw <= s2_dw;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2.valid && s2.sop) info3 <= info2;
   end
 
   always_comb begin
@@ -382,7 +400,6 @@ module qps_ingress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s4 <= '0;
-      info4 <= '0;
       cur3_cls <= QPS_CLS_P;
       cur3_credits <= '0;
       cur3_expect <= '0;
@@ -395,8 +412,6 @@ module qps_ingress
         cur3_cls <= info3.cls;
         cur3_credits <= info3.credits;
         cur3_expect <= info3.expect_dw;
-        info4 <= info3;
-        info4.overflow <= over3;
       end
       for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
         if (!fc_valid) begin
@@ -410,18 +425,24 @@ module qps_ingress
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (s3.valid && s3.sop) begin
+      info4 <= info3;
+      info4.overflow <= over3;
+    end
+  end
+
   // Stage 5: routing result, store, pack and tail
   beat_t s5;
   info_t info5;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s5 <= '0;
-      info5 <= '0;
-    end else begin
-      s5 <= s4;
-      info5 <= info4;
-    end
+    if (!rst_n) s5 <= '0;
+    else s5 <= s4;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s4.valid && s4.sop) info5 <= info4;
   end
 
   typedef struct packed {
@@ -505,7 +526,7 @@ module qps_ingress
       .beat_valid(s5.valid),
       .beat_sop(s5.sop),
       .beat_eop(s5.eop),
-      .beat_data(s5.data),
+      .beat_data(s5_data),
       .beat_dwords(s5.dwords),
       .start(fresh.packs),
       .hdr_4dw(info5.hdr_4dw),
@@ -565,24 +586,22 @@ module qps_ingress
   qps_hdr_entry_t hdr_wr_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cur5 <= '0;
-      hdr_wr_valid <= 1'b0;
-      hdr_wr_entry <= '0;
-      hdr_wr_data <= '0;
-    end else begin
-      if (s5.valid && s5.sop) cur5 <= fresh;
-      hdr_wr_valid <= push;
-      if (push) begin
-        hdr_wr_entry <= alloc_entry;
-        hdr_wr_data.hdr <= stored_hdr;
-        hdr_wr_data.inline_dw <= info5.inline_dw;
-        hdr_wr_data.inline_valid <= info5.has_data ? route_rsp.target == QPS_TGT_CONFIG
-            : info5.digest;
-        hdr_wr_data.cls <= info5.cls;
-        hdr_wr_data.data_credits <= info5.credits[QPS_DCRED_W-1:0];
-        hdr_wr_data.lines <= fresh.packs ? info5.lines : '0;
-      end
+    if (!rst_n) hdr_wr_valid <= 1'b0;
+    else hdr_wr_valid <= push;
+  end
+
+  // Keep the TLP in progress and the header RAM write data
+  always_ff @(posedge clk) begin
+    if (s5.valid && s5.sop) cur5 <= fresh;
+    if (push) begin
+      hdr_wr_entry <= alloc_entry;
+      hdr_wr_data.hdr <= stored_hdr;
+      hdr_wr_data.inline_dw <= info5.inline_dw;
+      hdr_wr_data.inline_valid <= info5.has_data ? route_rsp.target == QPS_TGT_CONFIG
+          : info5.digest;
+      hdr_wr_data.cls <= info5.cls;
+      hdr_wr_data.data_credits <= info5.credits[QPS_DCRED_W-1:0];
+      hdr_wr_data.lines <= fresh.packs ? info5.lines : '0;
     end
   end
 
@@ -734,22 +753,31 @@ module qps_ingress
   );
 
   // Drop and poison records
+  logic log_valid;
+  qps_reason_e log_reason;
+  logic [QPS_HDR_BITS-1:0] log_hdr;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      log_rec <= '0;
+      log_valid  <= 1'b0;
+      log_reason <= QPS_RSN_MALFORMED;
     end else begin
-      log_rec <= '0;
-      log_rec.port <= QPS_PORT_W'(PORT);
-      if (tail_record) begin
-        log_rec.valid <= 1'b1;
-        log_rec.reason <= tail_reason;
-        log_rec.hdr <= tlp5.info.hdr;
-      end else if (closed_valid) begin
-        log_rec.valid <= 1'b1;
-        log_rec.reason <= QPS_RSN_PORT_CLOSED;
-        log_rec.hdr <= closed_hdr;
-      end
+      log_valid  <= tail_record || closed_valid;
+      log_reason <= tail_record ? tail_reason : QPS_RSN_PORT_CLOSED;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tail_record) log_hdr <= tlp5.info.hdr;
+    else if (closed_valid) log_hdr <= closed_hdr;
+  end
+
+  always_comb begin
+    log_rec = '0;
+    log_rec.valid = log_valid;
+    log_rec.port = QPS_PORT_W'(PORT);
+    log_rec.reason = log_reason;
+    log_rec.hdr = log_hdr;
   end
 
   // Lines offered and not yet written
@@ -782,11 +810,23 @@ module qps_ingress
   assert property (@(posedge clk) disable iff (!rst_n) (s5.valid && s5.sop) |-> route_rsp.valid)
   else $error("qps_ingress: header without its route response");
 
+  // Mark when the unreset TLP registers have been loaded
+  logic cur5_loaded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cur5_loaded <= 1'b0;
+    else if (s5.valid && s5.sop) cur5_loaded <= 1'b1;
+  end
+
+  // A beat after sop always finds its header loaded
+  assert property (@(posedge clk) disable iff (!rst_n) (s5.valid && !s5.sop) |-> cur5_loaded)
+  else $error("qps_ingress: beat without a loaded header");
+
   // Entries beyond credits stay within the spares
   for (genvar c = 0; c < QPS_CLASSES; c++) begin : g_entries
     assert property (@(posedge clk) disable iff (!rst_n)
         32'(entries_in_use[c]) <= 32'(hdr_in_use[c]) + QPS_SPARE_ENTRIES
-        + 32'(cur5.stored && cur5.info.cls == qps_class_e'(c)))
+        + 32'(cur5_loaded && cur5.stored && cur5.info.cls == qps_class_e'(c)))
     else $error("qps_ingress: class %0d holds more entries than credits in use plus spares", c);
   end
 

@@ -255,25 +255,47 @@ module qps_ingress_store
   logic [READER_W-1:0] reader_p1;
   logic final_p1;
   logic slow_rsp;
+  logic rsp_valid;
+  logic [READER_W-1:0] rsp_reader;
+  logic rsp_final;
+  qps_hdr_entry_t rsp_hdr;
+  qps_line_entry_t rsp_lines;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_p1 <= 1'b0;
       reader_p1 <= '0;
       final_p1 <= 1'b0;
-      hdr_rd_rsp <= '0;
+      rsp_valid <= 1'b0;
+      rsp_reader <= '0;
+      rsp_final <= 1'b0;
       slow_rsp <= 1'b0;
     end else begin
       read_p1 <= read_go;
       reader_p1 <= read_reader;
       final_p1 <= tail_done[ADDR_W'(read_entry)];
-      hdr_rd_rsp.valid <= read_p1 && 32'(reader_p1) != DISPOSER;
-      hdr_rd_rsp.reader <= reader_p1;
-      hdr_rd_rsp.final_valid <= final_p1;
-      hdr_rd_rsp.hdr <= hdr_ram_q;
-      hdr_rd_rsp.lines <= final_p1 ? qps_line_entry_t'(line_ram_q) : '0;
+      rsp_valid <= read_p1 && 32'(reader_p1) != DISPOSER;
+      rsp_reader <= reader_p1;
+      rsp_final <= final_p1;
       slow_rsp <= read_p1 && 32'(reader_p1) == DISPOSER;
     end
+  end
+
+  // Register the RAM data of a read
+  always_ff @(posedge clk) begin
+    if (read_p1) begin
+      rsp_hdr   <= hdr_ram_q;
+      rsp_lines <= final_p1 ? qps_line_entry_t'(line_ram_q) : '0;
+    end
+  end
+
+  always_comb begin
+    hdr_rd_rsp = '0;
+    hdr_rd_rsp.valid = rsp_valid;
+    hdr_rd_rsp.reader = rsp_reader;
+    hdr_rd_rsp.final_valid = rsp_final;
+    hdr_rd_rsp.hdr = rsp_hdr;
+    hdr_rd_rsp.lines = rsp_lines;
   end
 
   // Slow disposal: read the entry, free the remaining lines, log a closed port
@@ -295,7 +317,6 @@ module qps_ingress_store
       slow_next  <= '0;
       slow_count <= '0;
       slow_log   <= 1'b0;
-      closed_hdr <= '0;
       line_free  <= '0;
     end else begin
       line_free.valid <= 1'b0;
@@ -311,11 +332,9 @@ module qps_ingress_store
         end
         SLOW_WAIT: begin
           if (slow_rsp) begin
-            slow_next <= freed[ADDR_W'(slow_cur)];
+            slow_next  <= freed[ADDR_W'(slow_cur)];
             slow_count <= line_count[ADDR_W'(slow_cur)];
-            slow_log <= abandoned[ADDR_W'(slow_cur)] && good[ADDR_W'(slow_cur)];
-            closed_hdr <= hdr_rd_rsp.hdr.hdr;
-            closed_hdr[0] <= hdr_rd_rsp.hdr.hdr[0] | converted[ADDR_W'(slow_cur)];
+            slow_log   <= abandoned[ADDR_W'(slow_cur)] && good[ADDR_W'(slow_cur)];
             slow_state <= SLOW_FREE;
           end
         end
@@ -333,9 +352,13 @@ module qps_ingress_store
     end
   end
 
-  // Hold the line list read for the slow path
+  // Hold the line list and header read for the slow path
   always_ff @(posedge clk) begin
-    if (slow_state == SLOW_WAIT && slow_rsp) line_ram_hold <= hdr_rd_rsp.lines.lines;
+    if (slow_state == SLOW_WAIT && slow_rsp) begin
+      line_ram_hold <= hdr_rd_rsp.lines.lines;
+      closed_hdr <= hdr_rd_rsp.hdr.hdr;
+      closed_hdr[0] <= hdr_rd_rsp.hdr.hdr[0] | converted[ADDR_W'(slow_cur)];
+    end
   end
 
   // Fast disposal, one entry per cycle

@@ -245,10 +245,7 @@ module qps_ingress_track
         answer_mask <= mask[head];
       end
 
-      if (line_wr_done.valid && line_hit) begin
-        lines[line_slot][have_lines[line_slot]] <= line_wr_done.line;
-        have_lines[line_slot] <= have_lines[line_slot] + 1'b1;
-      end
+      if (line_wr_done.valid && line_hit) have_lines[line_slot] <= have_lines[line_slot] + 1'b1;
 
       if (enq_now) queued[head] <= 1'b1;
       if (fin_now) begin
@@ -264,18 +261,8 @@ module qps_ingress_track
         have_lines[tail] <= '0;
         expect_lines[tail] <= '0;
         state[tail] <= QPS_TAIL_OPEN;
-        entry[tail] <= push_entry;
-        cls[tail] <= push_cls;
-        target[tail] <= push_target;
-        mask[tail] <= push_mask;
-        token[tail] <= push_token;
-        bridge[tail] <= push_bridge;
         write[tail] <= push_write;
         answer_ur[tail] <= push_answer_ur;
-        reg_dw[tail] <= push_reg_dw;
-        byte_enable[tail] <= push_byte_enable;
-        data[tail] <= push_data;
-        bus[tail] <= push_bus;
         abort[tail] <= push_abort;
         newest <= tail;
         tail <= tail + 1'b1;
@@ -286,6 +273,24 @@ module qps_ingress_track
         state[tail_slot] <= tail_state;
         expect_lines[tail_slot] <= tail_lines;
       end
+    end
+  end
+
+  // Slot contents, read only while the slot is used
+  always_ff @(posedge clk) begin
+    if (line_wr_done.valid && line_hit)
+      lines[line_slot][have_lines[line_slot]] <= line_wr_done.line;
+    if (push_valid) begin
+      entry[tail] <= push_entry;
+      cls[tail] <= push_cls;
+      target[tail] <= push_target;
+      mask[tail] <= push_mask;
+      token[tail] <= push_token;
+      bridge[tail] <= push_bridge;
+      reg_dw[tail] <= push_reg_dw;
+      byte_enable[tail] <= push_byte_enable;
+      data[tail] <= push_data;
+      bus[tail] <= push_bus;
     end
   end
 
