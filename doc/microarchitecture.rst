@@ -148,3 +148,113 @@ the port. ``contain_drop`` makes an ingress drop everything it receives.
 ``fc_enable`` allows an ingress to raise ``fc_valid``. ``quiescent`` says an
 ingress holds no entry or line, and ``drained`` says a closed egress holds
 no token.
+
+Ingress
+-------
+
+Each ingress is a five-stage pipeline. Stage 1 registers the receive beat,
+stage 2 decodes the header and issues ``route_req``, stage 3 checks and counts
+credits, and stage 5 meets the routing answer ``QPS_ROUTE_LAT`` cycles after
+the request. In stage 5 the ingress takes a header store entry, enqueues the
+token through ``qps_ingress_track``, and hands the payload to
+``qps_ingress_pack``, which realigns it past the header and offers whole lines
+to the buffer, at most one per cycle.
+
+Only the stage valids, the TLP framing state, the credit counters and the
+queue pointers are reset. Beat data, header copies, the header RAM write data
+and the slot contents of the tail queue are flops without reset, loaded only
+with a valid beat or push. Every reader qualifies them with the matching
+valid, and an assertion checks that a beat after sop finds its header loaded.
+
+Credit manager
+~~~~~~~~~~~~~~
+
+``qps_ingress_credit`` keeps, per class, the allowance (size) and the data
+credits in use (counted at stage 3, less every return). It sends at most one
+pool request per port every three cycles, because a grow waits for its answer.
+Shrinks take priority over grows. A shrink is issued only in a cycle with a
+return of at least one step to that class, and that step is taken off the
+return before fc_adv is raised, so fc_adv never moves backward. The thresholds
+are those of the interface specification (Credits and buffer).
+
+Shared buffer
+-------------
+
+``qps_buffer`` takes one line per writer per cycle into a skid buffer. The
+allocator pairs the skid heads with eligible banks from registered state, so a
+line placed in cycle t is in the bank's write register in t+1 and in the macro
+in t+2. ``line_wr_done`` reports the line in t+1. Reads are granted to banks
+not written in the macro cycle and answer ``QPS_BUF_RD_LAT`` cycles later.
+
+``qps_buffer_pool`` counts the free pool lines and the lines grown by each port
+and class, answers grows in the next cycle in rotating order, and keeps the
+low flag with the marks of 8 and 24 lines.
+
+Skid bound
+~~~~~~~~~~
+
+The bank reserve keeps at least three banks eligible in every cycle (an
+assertion in ``qps_buffer``), and the allocator places a line for every waiting
+writer up to the number of eligible banks.
+
+* Accelerator build: three writers never outnumber the eligible banks, so a
+  line waits at most one cycle and the skid holds 1 line.
+* Storage build: five writers can each offer a line per cycle, the upstream
+  writer with any long TLP and an x4 writer only with a run of single-beat TLPs
+  that carry payload. While all five offer and only three banks are eligible,
+  the waiting lines grow by 2 per cycle, shared out by the urgent-first
+  rotation, so each skid grows by about 0.4 lines per cycle. The depth of 8
+  lines holds such a burst for at least 15 cycles. The DR-16 case of the
+  buffer unit testbench (all five writers offering in every cycle, free lines
+  in three banks) passes with 8 lines and overflows a skid of 4. When the x4 writers offer
+  at most one line in two cycles (TLPs of two or more beats), the demand is at
+  most 6 lines in two cycles and a skid holds at most 2 lines.
+
+An assertion fails if a line arrives at a full skid that does not place its
+head in the same cycle. A longer burst of single-beat TLPs from every x4 port
+while the free lines sit in three banks is not excluded by the credits, so the
+storage bound is a sizing choice and not a proof. It is listed among the known
+weaknesses.
+
+Flop stores
+-----------
+
+The table lists every store above 2,000 bits outside the RAM macros in the
+ingress and the buffer, summed over the instances of a build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Storage build
+     - Accelerator build
+     - What fills it
+   * - Buffer skid buffers
+     - 20,480 bits (5 x 8 lines)
+     - 1,536 bits (3 x 1 line)
+     - The burst of the skid bound above.
+   * - Buffer write data pipeline
+     - 5,120 bits (5 x 2 lines)
+     - 3,072 bits (3 x 2 lines)
+     - The macro write happens two cycles after placement, because the bank
+       choice is made a cycle ahead from registered state. One line per writer
+       per stage.
+   * - Ingress beat stages 1 to 5
+     - 7,680 bits (5 x 512 + 20 x 256)
+     - 7,680 bits (15 x 512)
+     - The payload waits two decode cycles and the three-cycle routing
+       latency, because lines are only written for TLPs that an egress will
+       forward.
+   * - Ingress pack slots
+     - 5,120 bits (5 x 2 lines)
+     - 3,072 bits (3 x 2 lines)
+     - An eop beat makes two lines and one leaves per cycle, so the queue
+       holds at most two.
+   * - Ingress tail queues
+     - 8,240 bits (5 x 8 slots of 206 bits)
+     - 4,944 bits (3 x 8 slots)
+     - A slot keeps a stored TLP (nine line indices and the enqueue fields)
+       from stage 5 until its last line is reported and its tail is seen.
+       TLPs reach stage 5 at most one per cycle, and a line is reported at
+       least four cycles after its beat leaves stage 5, so eight slots cover
+       single-beat TLPs with a skid wait of up to four cycles.

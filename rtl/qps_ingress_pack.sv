@@ -30,7 +30,9 @@ module qps_ingress_pack
 );
 
   localparam int unsigned PER_LINE = QPS_LINE_BITS / WIDTH;
-  localparam int unsigned DEPTH = 4;
+  // Two slots suffice because a TLP makes no more lines than it has beats,
+  // only its eop beat makes two, and one line leaves in every cycle.
+  localparam int unsigned DEPTH = 2;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned HDR3_BITS = 96;
