@@ -287,16 +287,6 @@ module qps_ingress
     end
   end
 
-  // Carry beat data beside the stage valids
-  // Data flops have no reset; every reader qualifies them with the stage valid.
-  always_ff @(posedge clk) begin
-    if (s0.valid) s1_data <= rx_data;
-    if (s1.valid) s2_data <= s1_data;
-    if (s2.valid) s3_data <= s2_data;
-    if (s3.valid) s4_data <= s3_data;
-    if (s4.valid) s5_data <= s4_data;
-  end
-
   // Stage 2: header decode
   info_t decode;
   logic [TOTAL_W-1:0] decode_dw;
@@ -443,6 +433,16 @@ module qps_ingress
 
   always_ff @(posedge clk) begin
     if (s4.valid && s4.sop) info5 <= info4;
+  end
+
+  // Carry beat data beside the stage valids
+  // Data flops have no reset; every reader qualifies them with the stage valid.
+  always_ff @(posedge clk) begin
+    if (s0.valid) s1_data <= rx_data;
+    if (s1.valid) s2_data <= s1_data;
+    if (s2.valid) s3_data <= s2_data;
+    if (s3.valid) s4_data <= s3_data;
+    if (s4.valid) s5_data <= s4_data;
   end
 
   typedef struct packed {
