@@ -92,8 +92,9 @@ Yosys with its slang frontend, which the machine image provides.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Upstream egress throughput, four drives returning 512-byte completions to 4 KB reads, 20,000 cycles | at least 48 bytes per cycle | 52.6 bytes per cycle (storage build, test `throughput`) | `make test` |
-| The same after an upstream posted burst grew the upstream posted credits | at least 48 bytes per cycle | 52.8 bytes per cycle (test `throughput_pool_drained`) | `make test` |
+| Upstream egress throughput, four drives returning 512-byte completions to 4 KB reads, 20,000 cycles | at least 48 bytes per cycle | 53.1 bytes per cycle (storage build, test `throughput`) | `make test` |
+| The same with the shared pool held by the idle upstream posted class | at least 48 bytes per cycle | 53.1 bytes per cycle (test `throughput_pool_drained`) | `make test` |
+| Upstream posted data credits grown into the pool while the drives hold their credits | above the minimum of 256 | 572, with 128 lines allocated, shrinking to 500 at idle (test `throughput_pool_drained`) | `make test` |
 | Idle cut-through latency, worst port pair | at most 32 cycles | 27 cycles (storage), 19 cycles (accelerator), test `latency` | `make test` |
 | Last completion owed after a stall trigger | at most 256 cycles | 43 cycles (test `stall_trigger`, both builds) | `make test` |
 | Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived, 1 not caught (see known issues) | `make mutants` |
@@ -108,7 +109,6 @@ The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
 | Item | Kind | Reason |
 |---|---|---|
 | `throughput`, `throughput_pool_drained`, `slow_drive` (storage) | failing test | The throughput target is met, but TLPs from x4 drives leave the upstream port with idle beats between sop and eop. An x4 link delivers less than half a line per cycle, so starting an x8 egress after half the lines is too early. |
-| `throughput_pool_drained` (storage) | failing test | The upstream posted burst does not grow the upstream posted data credits above 256, so the case with the pool taken by an idle port is not reached yet. |
 | `config_regs` (storage), `unsupported` (both), `broadcast_slot_empty` (accelerator) | failing test | Per-reason record counters, the log head and Secondary Status bits read through configuration reads differ from the reference model after unsupported requests and broadcasts. |
 | `config_read_data` (both) | failing test | After UR answers alone, the upstream bridge shows the MALFORMED error kind and Fatal Error Detected, which the model does not predict. |
 | `containment` (both) | failing test | A PORT_CLOSED record for a TLP routed toward an already closed port is written to the log of the port that received it instead of the closed port's log, and in the storage build Slot Status does not show Data Link Layer State Changed on some ports after the first link-up. |
@@ -119,4 +119,4 @@ The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | Timing closure | not done | `make synth` was run on the accelerator build (see below); `make pnr` has not been run, and the reset network is untimed before placement. |
 | CI time | target missed | `bash .ci/run` takes far longer than ten minutes, mostly in Verilator builds of the unit testbenches for the planted faults. |
-| Shared buffer area | weakness | The write skid buffers take about 20,000 flops, and a reader's wait for a bank is not bounded in theory because writes have priority. |
+| Shared buffer area | weakness | The write skid buffers of the storage build take 20,480 flops, sized for a burst rather than proven. Single-beat TLPs with payload from every x4 port at once, while the free lines sit in three banks, can overflow a skid (assertion) or a tail queue of the ingress. A reader's wait for a bank is not bounded in theory because writes have priority. |
