@@ -121,8 +121,9 @@ average of 44 to 56 and `make elab` took 57 s at a load average of 37 to 53. The
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Upstream egress throughput, four drives returning 512-byte completions to 4 KB reads, 20,000 cycles | at least 48 bytes per cycle | 52.6 bytes per cycle (storage build, test `throughput`) | `make test` |
-| The same after an upstream posted burst grew the upstream posted credits | at least 48 bytes per cycle | 52.8 bytes per cycle (test `throughput_pool_drained`) | `make test` |
+| Upstream egress throughput, four drives returning 512-byte completions to 4 KB reads, 20,000 cycles | at least 48 bytes per cycle | 53.1 bytes per cycle (storage build, test `throughput`) | `make test` |
+| The same with the shared pool held by the idle upstream posted class | at least 48 bytes per cycle | 53.1 bytes per cycle (test `throughput_pool_drained`) | `make test` |
+| Upstream posted data credits grown into the pool while the drives hold their credits | above the minimum of 256 | 572, with 128 lines allocated, shrinking to 500 at idle (test `throughput_pool_drained`) | `make test` |
 | Idle cut-through latency, worst port pair | at most 32 cycles | 27 cycles (storage), 19 cycles (accelerator), test `latency` | `make test` |
 | Last completion owed after a stall trigger | at most 256 cycles | 43 cycles (test `stall_trigger`, both builds) | `make test` |
 | Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 10 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds) | `make test` |
