@@ -506,7 +506,8 @@ module qps_ingress
     push_token.data_credits = info5.credits[QPS_DCRED_W-1:0];
     push_token.lines = fresh.packs ? info5.lines : '0;
     push_token.relaxed = qps_hdr_ro(info5.hdr);
-    push_token.id_based = qps_hdr_ido(info5.hdr);
+    push_token.id_based = qps_hdr_ido(info5.hdr) && ((info5.cls == QPS_CLS_CPL) ?
+        snap[PORT].ido_cpl_enable : snap[PORT].ido_req_enable);
     push_token.shared = (route_mask & (route_mask - 1'b1)) != '0;
     push_token.intx = route_rsp.intx;
     push_token.id_hash = qps_id_hash(qps_hdr_dw1_id(info5.hdr));
