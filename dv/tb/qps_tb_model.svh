@@ -133,6 +133,7 @@ class qps_model extends qps_commit_hook;
   // Log contents per bridge
   log_record_t log_fifo[NUM_PORTS][$];
   int log_records[NUM_PORTS];
+  int log_full_drops[NUM_PORTS];
   bit log_exact[NUM_PORTS];
 
   // INTx wires of the ports and of the upstream port, and bridge event status seen last
@@ -307,6 +308,7 @@ class qps_model extends qps_commit_hook;
       steady[p] = 1'b0;
       log_fifo[p].delete();
       log_records[p] = 0;
+      log_full_drops[p] = 0;
       log_exact[p] = 1'b1;
       port_wires[p] = 4'h0;
       event_status[p] = 2'b00;
@@ -553,6 +555,7 @@ class qps_model extends qps_commit_hook;
     end
     log_records[port]++;
     if (log_fifo[port].size() < 4) log_fifo[port].push_back(record);
+    else log_full_drops[port]++;
     sb.add_record(port, reason);
   endfunction
 
@@ -1013,11 +1016,10 @@ class qps_model extends qps_commit_hook;
   // Register value as a read would return it now
   function bit [31:0] read_register(int bridge, int offset);
     bit [31:0] value = regs[bridge].read(offset);
-    int total = log_records[bridge];
     if (offset >= REG_REASON_COUNT0 && offset < REG_REASON_COUNT0 + 4 * NUM_REASONS)
       return sb.record_count(bridge, (offset - REG_REASON_COUNT0) / 4);
     if (offset == REG_LOG_CTL) return {value[31:3], 3'(log_fifo[bridge].size())};
-    if (offset == REG_LOG_FULL_DROPS) return total - log_fifo[bridge].size();
+    if (offset == REG_LOG_FULL_DROPS) return log_full_drops[bridge];
     if (offset == REG_LOG_INFO)
       return (log_fifo[bridge].size() == 0) ? 32'h0 :
           {21'h0, 3'(log_fifo[bridge][0].source), 4'(log_fifo[bridge][0].reason), 3'h0, 1'b1};
@@ -1160,6 +1162,7 @@ class qps_model extends qps_commit_hook;
       end
       if (write.data[9]) begin
         log_records[bridge] = log_fifo[bridge].size();
+        log_full_drops[bridge] = 0;
         for (int reason = 0; reason < NUM_REASONS; reason++)
         if (sb.records.exists(bridge)) sb.records[bridge][reason] = 0;
       end

@@ -285,7 +285,7 @@ class qps_reg_spec;
   // Bits that follow port inputs, and their value with the link in the given state
   function bit [31:0] input_mask(int offset);
     case (offset)
-      12'h050: return down ? 32'h203f_0000 : 32'h03ff_0000;
+      12'h050: return down ? 32'h23ff_0000 : 32'h03ff_0000;
       12'h058: return down ? 32'h0040_0000 : 32'h0;
       12'h10c: return down ? 32'h0000_0100 : 32'h0;
       default: return 32'h0;
