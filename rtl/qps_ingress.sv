@@ -672,6 +672,7 @@ module qps_ingress
   logic [QPS_CLASSES-1:0][RET_HDR_W-1:0] store_hdr;
   logic [QPS_CLASSES-1:0][RET_DATA_W-1:0] store_data;
   logic closed_valid;
+  logic [QPS_PORT_W-1:0] closed_port;
   logic [QPS_HDR_BITS-1:0] closed_hdr;
   logic store_empty;
   logic [QPS_CLASSES-1:0][QPS_ENTRY_W-1:0] entries_in_use;
@@ -712,6 +713,7 @@ module qps_ingress
       .return_hdr(store_hdr),
       .return_data(store_data),
       .closed_valid(closed_valid),
+      .closed_port(closed_port),
       .closed_hdr(closed_hdr),
       .closed_ready(!tail_record),
       .empty(store_empty),
@@ -757,6 +759,8 @@ module qps_ingress
   logic log_valid;
   qps_reason_e log_reason;
   logic [QPS_HDR_BITS-1:0] log_hdr;
+  logic log_closed;
+  logic [QPS_PORT_W-1:0] log_closed_port;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -771,6 +775,12 @@ module qps_ingress
   always_ff @(posedge clk) begin
     if (tail_record) log_hdr <= tlp5.info.hdr;
     else if (closed_valid) log_hdr <= closed_hdr;
+    log_closed_port <= closed_port;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) log_closed <= 1'b0;
+    else log_closed <= !tail_record && closed_valid;
   end
 
   always_comb begin
@@ -779,6 +789,8 @@ module qps_ingress
     log_rec.port = QPS_PORT_W'(PORT);
     log_rec.reason = log_reason;
     log_rec.hdr = log_hdr;
+    log_rec.closed_valid = log_closed;
+    log_rec.closed_port = log_closed_port;
   end
 
   // Lines offered and not yet written

@@ -61,6 +61,7 @@ module qps_ingress_store
     output logic      [ QPS_CLASSES-1:0][ RET_HDR_W-1:0] return_hdr,
     output logic      [ QPS_CLASSES-1:0][RET_DATA_W-1:0] return_data,
     output logic                                         closed_valid,
+    output logic      [  QPS_PORT_W-1:0]                 closed_port,
     output logic      [QPS_HDR_BITS-1:0]                 closed_hdr,
     input  logic                                         closed_ready,
 
@@ -302,6 +303,8 @@ module qps_ingress_store
   logic [QPS_LCOUNT_W-1:0] slow_next;
   logic [QPS_LCOUNT_W-1:0] slow_count;
   logic slow_log;
+  logic [QPS_PORT_W-1:0] slow_port;
+  logic [QPS_PORT_W-1:0] abandon_port[NENT];
   logic slow_free;
   logic slow_done;
   logic [QPS_MAX_TLP_LINES-1:0][QPS_LINE_W-1:0] line_ram_hold;
@@ -309,6 +312,12 @@ module qps_ingress_store
   assign slow_free = slow_state == SLOW_FREE && slow_next < slow_count;
   assign slow_done = slow_state == SLOW_DONE;
   assign closed_valid = slow_state == SLOW_FREE && slow_log;
+  assign closed_port = slow_port;
+
+  // Note the egress that gave up the entry, for the log of the closed port
+  always_ff @(posedge clk) begin
+    if (slow_state == SLOW_WAIT && slow_rsp) slow_port <= abandon_port[ADDR_W'(slow_cur)];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -399,6 +408,7 @@ module qps_ingress_store
     logic [READER_W-1:0] hits;
     logic [QPS_LCOUNT_W-1:0] freed_hit;
     logic abandon_hit;
+    logic [QPS_PORT_W-1:0] abandon_from;
 
     assign take = alloc_take && alloc_entry == QPS_ENTRY_W'(e);
 
@@ -406,13 +416,19 @@ module qps_ingress_store
       hits = '0;
       freed_hit = '0;
       abandon_hit = 1'b0;
+      abandon_from = '0;
       for (int unsigned i = 0; i < NSRC; i++) begin
         if (release_q[i].valid && release_q[i].entry == QPS_ENTRY_W'(e)) begin
           hits = hits + 1'b1;
           freed_hit = freed_hit | release_q[i].freed;
           abandon_hit = abandon_hit | release_q[i].abandoned;
+          if (release_q[i].abandoned) abandon_from = QPS_PORT_W'(i);
         end
       end
+    end
+
+    always_ff @(posedge clk) begin
+      if (abandon_hit) abandon_port[e] <= abandon_from;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
