@@ -7,8 +7,8 @@ through it, including operations that meet on the same state, full queues,
 and errors and resets in mid-operation, and by recomputing its budgets. Each
 row gives a case that failed, its severity, the fix now in the design, and the
 test or run that covers it. Rows DR-1 to DR-18 come from the review of the
-first plan, and rows SR-1 to SR-5 from the review of the plan after those
-fixes.
+first plan, rows SR-1 to SR-5 from the review of the plan after those
+fixes, and rows RF-1 to RF-8 from a review of the landed RTL and testbench.
 
 .. list-table::
    :header-rows: 1
@@ -134,3 +134,43 @@ fixes.
      - serious
      - Every x4 downstream port guarantees 256 completion data credits (80 lines). The storage pool shrinks to 86 lines.
      - Top-level test ``throughput_pool_drained``
+   * - RF-1
+     - TLPs from x4 drives, and some from x8 sources, leave a port with transmit valid low between sop and eop although their source is good. The start rule of the scheduler starts a half-rate source after half its lines, and egress line reads lose bank cycles to writes, so the line buffer runs dry.
+     - serious
+     - The testbench now checks every port in every test for such gaps. A start threshold derived from the source's negotiated rate and the read pipeline was designed but is not in the RTL yet, because its egress unit testbench run failed. Traces of ``throughput_pool_drained`` put the remaining gaps on line reads refused by a write to the same bank (up to 19 percent of reads during ramp-up).
+     - Transmit-gap check of the top-level scoreboard; tests ``throughput``, ``throughput_pool_drained``, ``slow_drive`` and the others listed in the known issues fail on it
+   * - RF-2
+     - Runs listed as known failures had passed for some time, and most listed failures had a symptom but no cause.
+     - minor
+     - The test runner fails a listed run that passes. Seven open questions were settled in the interface specification. The bridges are no longer held in reset while the upstream link is first down, a PORT_CLOSED record of an abandoned TLP names the closed egress, and the model counts full-FIFO records exactly.
+     - ``make test`` (list check), top-level tests ``config_read_data``, ``unsupported``, ``containment``
+   * - RF-3
+     - No top-level test showed data credits above their minimum, and ``throughput_pool_drained`` never reached its premise.
+     - minor
+     - The test holds the drives' posted credits so that upstream writes accumulate, checks the advertised posted data credits above 256 with the pool taken, checks that they shrink back when the pool runs low, and then measures completion throughput. The pool-low flag has hysteresis, and a class grows only while its partner is short of credits.
+     - Top-level test ``throughput_pool_drained``
+   * - RF-4
+     - The INTx inputs of the configuration unit were tied off, so INTx aggregation and SR-4 did not exist.
+     - serious
+     - The token carries an INTx flag from routing and the upstream egress has an INTx event output wired to the configuration unit, whose aggregation, swizzle and closed-port rule are built. The consumption at the head of the upstream posted path is not in the RTL yet.
+     - Configuration unit testbench; top-level tests ``intx_aggregate`` and ``intx_behind_credits`` fail until the consumption is built
+   * - RF-5
+     - Error-status logic (status events, error kinds of routing answers, Received System Error) sat in the switch top.
+     - minor
+     - Routing reports ERR_NONFATAL and ERR_FATAL from downstream devices, and the containment unit builds every status event from the answers of each ingress. The switch top only instantiates and wires.
+     - Containment and routing unit testbenches
+   * - RF-6
+     - Wide data registers were reset, and every output, data included, was gated with the core reset.
+     - minor
+     - Only control outputs are gated during reset, data outputs are undefined while their valid is low, and the ingress, routing, configuration and containment units keep data registers out of reset. The egress change is not in the RTL yet.
+     - ``make synth`` reports the data pins and flop enables a reset synchronizer reaches, per unit (not yet run on this RTL)
+   * - RF-7
+     - The random test carried no errors, link events or resets.
+     - serious
+     - Test ``random_events`` adds malformed, poisoned, nullified and truncated TLPs, unroutable requests, overflow, every containment trigger and its release, Secondary Bus Reset, Link Disable, reprogrammed bus numbers and windows, rst_n and upstream link-down.
+     - Top-level test ``random_events``, seeds 1 to 3, both builds
+   * - RF-8
+     - About 130,000 flip-flop bits sat outside the macros, some without a sizing reason.
+     - minor
+     - Every ingress and buffer store above 2,000 bits has its sizing reason in the microarchitecture document. The ingress pack slots were halved and the accelerator skid cut to one line. ``make synth`` prints flip-flop bits per unit.
+     - ``make synth`` (not yet run on this RTL), buffer unit testbench (DR-16 case)
