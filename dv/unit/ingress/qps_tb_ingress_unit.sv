@@ -963,8 +963,8 @@ module qps_tb_ingress_unit
                     && int'(rtok[r].token.data_credits) == (t.credits & 63)
                     && int'(rtok[r].token.lines) == (t.has_data ? t.lines : 0)
                     && rtok[r].token.relaxed == qps_hdr_ro(
-                  t.hdr) && rtok[r].token.id_based == qps_hdr_ido(t.hdr
-                  ) && rtok[r].token.id_hash == qps_id_hash(qps_hdr_dw1_id(t.hdr)), $sformatf(
+                  t.hdr) && rtok[r].token.id_based == (qps_hdr_ido(t.hdr) && ((t.cls == QPS_CLS_CPL) ?
+                  snap[PORT].ido_cpl_enable : snap[PORT].ido_req_enable)) && rtok[r].token.id_hash == qps_id_hash(qps_hdr_dw1_id(t.hdr)), $sformatf(
                   "token of TLP %0d", t.id));
               check(t.id > last_read_id[r], $sformatf("order of TLP %0d at egress %0d", t.id, r));
               last_read_id[r] = t.id;
@@ -1213,6 +1213,8 @@ module qps_tb_ingress_unit
     snap = '0;
     mps_code = 2;
     snap[PORT].max_payload = 3'(mps_code);
+    snap[PORT].ido_req_enable = 1'($urandom);
+    snap[PORT].ido_cpl_enable = 1'($urandom);
     fc_enable = 1'b1;
     contain_drop_next = 1'b0;
     contain_drop = 1'b0;
