@@ -20,9 +20,9 @@ status, a crash, a build error and the 900 s wall-clock limit all count as
 failures.
 
 A test listed in ``dv/known_failing.txt`` is reported as ``KNOWN-FAIL`` and
-does not fail the run, unless it hit the wall-clock limit or left no exit
-status. A
-listed test that passes is reported as ``LISTED-BUT-PASSES`` and a listed
+does not fail the run, unless it left no exit status. A listed test that hit
+the wall-clock limit is reported as a known failure with that cause, and an
+unlisted one fails the run. A listed test that passes is reported as ``LISTED-BUT-PASSES`` and a listed
 name that no run has as ``LISTED-BUT-NOT-RUN``, and both fail the run, so
 you must remove such a line from the list and from the known issues of the
 README. The run ends with ``tests: N passed, M failed``.

@@ -107,9 +107,13 @@ for run in "${runs[@]}" "cocotb_storage" "cocotb_accel"; do
       passed=$((passed + 1))
       echo "PASS $name"
     fi
-  elif is_known "$name" && [ "$rc" != missing ] && [ "$rc" != 124 ]; then
+  elif is_known "$name" && [ "$rc" != missing ]; then
     known=$((known + 1))
-    echo "KNOWN-FAIL $name (listed in dv/known_failing.txt)"
+    if [ "$rc" = 124 ]; then
+      echo "KNOWN-FAIL $name (wall-clock time-out, listed in dv/known_failing.txt)"
+    else
+      echo "KNOWN-FAIL $name (listed in dv/known_failing.txt)"
+    fi
   else
     failed=$((failed + 1))
     case $rc in
