@@ -76,7 +76,7 @@ The following is built and runs at the top level of both builds:
 
 The test command is `bash .ci/run`. It installs ccache with apt-get and
 cocotb 2.1.0 and cocotbext-pcie 0.2.16 with pip, then runs `make lint`,
-`make elab`, `make test` and `make mutants` in that order, prints the wall
+`make elab`, `make formal`, `make test` and `make mutants` in that order, prints the wall
 time and load of each phase (`phase lint: <seconds> s`), and ends with one line
 `N passed, M failed` that adds the counts of the test and mutant runners and
 counts a failed lint or elab phase as one failure. The run fails if any phase
@@ -109,13 +109,15 @@ Set `JOBS` to limit the parallelism, for example `JOBS=2 bash .ci/run` on a
 two-core machine. `python3 scripts/mutants.py run --unit route` runs the rows
 of one unit.
 
-The run time has not been measured end to end with these scripts. On the
-shared 8-core machine used so far, which was heavily loaded by other builds,
-the earlier serial scripts took 56 s for `make lint` (load average 9) and
-129 s for `make elab` (load average 24), and `make test` had not finished its
-Verilator builds after 80 minutes at a load average of 40 to 58 with memory
-exhausted. With the parallel scripts, `make lint` took 54 s at a load
-average of 44 to 56 and `make elab` took 57 s at a load average of 37 to 53. The CI time target therefore stays a known issue.
+`make test` took 1,591 s on the 8-core machine from an empty compiler
+cache, while a `make mutants` run shared the machine (load average 9 to 12).
+Most of it is the C++ compile of the testbench classes of the egress and
+ingress unit testbenches (one file of the egress testbench alone needs more
+than 14 minutes of CPU at `-Os`) and the storage `random_events` run on
+seed 3, which runs into its cycle watchdog after about ten minutes. `make
+formal` took 38 s, and `make lint` and `make elab` about a minute each. The
+full `bash .ci/run` was not timed end to end, and the two-core time was not
+measured.
 
 ## Measured results
 
@@ -129,49 +131,37 @@ average of 44 to 56 and `make elab` took 57 s at a load average of 37 to 53. The
 | Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 10 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds) | `make test` |
 | Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 61 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds) | `make test` |
 | Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived, 1 not caught (see known issues) | `make mutants` |
+| Formal proofs of the order queue (FIFOs of 2) and one buffer bank (8 rows) | every property proved or bounded as documented | 4 proofs complete, the order queue with all three classes bounded at 8 cycles, in 38 s | `make formal` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
 | Murphi live-context model | under 5 minutes | 1,018,846 states in 131 s | `make model` |
 
 ## Known issues
 
-Each line is a failing test, a missed target or a feature not yet built.
-The failing tests stay in the suite and are listed in `dv/known_failing.txt`.
+Each line is a failing test, a missed target, a check not run or a feature
+not yet built. The failing tests stay in the suite and are listed, each with
+its root cause as far as it is known, in `dv/known_failing.txt`.
 
 | Item | Kind | Reason |
 |---|---|---|
-| `throughput`, `throughput_pool_drained`, `slow_drive` (storage) | failing test | The throughput target is met, but TLPs from x4 drives leave the upstream port with idle beats between sop and eop. An x4 link delivers less than half a line per cycle, so starting an x8 egress after half the lines is too early. |
-| `throughput_pool_drained` (storage) | failing test | The upstream posted burst does not grow the upstream posted data credits above 256, so the case with the pool taken by an idle port is not reached yet. |
-| `config_regs` (storage) | failing test | The switch sends Assert_INTC for the own INTA of a bridge a few cycles after the enabling configuration write takes effect and before its completion, which the specification allows, but the reference model expects the message only later and flags it. |
-| `unsupported`, `broadcast_slot_empty` (accelerator) | failing test | Per-reason record counters, the log head and Secondary Status bits read through configuration reads differ from the reference model after unsupported requests and broadcasts. No root cause is known yet. |
-| `config_read_data` (accelerator) | failing test | After UR answers alone, the upstream bridge shows the MALFORMED error kind and Fatal Error Detected, which the model does not predict. The storage build passes since the bridges are no longer reset while the upstream link is first down, and the accelerator build has not been rerun. |
-| `containment` (both) | failing test | The ingress writes the PORT_CLOSED record of a TLP that a closed egress abandoned before its tail, and it does not name that egress in the record (`closed_valid`, `closed_port`), so the record lands in the log of the receiving port. The containment unit routes such records by `closed_port`. |
-| `reset_mid_traffic` (both) | failing test | The test expects tx_data, tx_dwords and fc_adv to be low during rst_n, which the specification leaves undefined, so the check is wrong. |
-| INTx aggregation | not built | The configuration side (wires per port, swizzle, own INTA, messages on each change, wires of a closed port held clear) is built and checked in the configuration unit testbench. Assert_INTx and Deassert_INTx messages are not yet taken from the head of the upstream posted path, so at the top level the configuration unit receives no INTx events. |
-| `closed_port_record` (both), `containment_figures` (accelerator) | failing test | A posted TLP routed toward a port that is already closed is logged as PORT_CLOSED by the port that received it, not by the closed port. In `containment_figures` a record counter of bridge 1 differs from the model at the end, which is not yet isolated. |
-| `reopen_old_credits` (both) | failing test | After the release write the port reopens while its drive still has link_up high. The rule that link_up and fc_limit_valid must be seen low since the close is not kept, so credits of the old link can be counted on the new one. |
-| `close_reopen_pulse` (accelerator) | failing test | Link Disable set and cleared back to back with reads waiting fires the egress assertion that the port reopened before the egress drained. |
-| `closed_port_bad_tails` (both) | failing test | A second surprise link-down of the port, after Link Disable was cleared and the link came back, latches no containment. Nullified and malformed tails toward the closed port were recorded as specified before that point. The cause is not yet isolated. |
-| `link_down_reads` (both) | failing test | One of the 16 reads sent after the reopen gets no completion from the drive, although every delivery matched the model. The cause is not yet isolated. |
+| Transmit gaps: `throughput`, `slow_drive`, `throughput_pool_drained` (storage), `random` (both, seeds 1 to 3), `random_events` (both), `credit_wrap`, `nullify_cut_through`, `reset`, `reset_mid_traffic` (both), `hot_reset_mid_traffic`, `nullify_stalled_window`, `truncated_tlp` (storage) | failing test | Transmit valid drops between sop and eop of TLPs whose source is good, on x4-to-x8 and x8-to-x8 paths. Traces put it on egress line reads that lose their bank to a write of the same cycle, because writes have priority, so the egress line buffer runs dry. A start threshold derived from the source's negotiated rate and a deeper x8 line buffer were designed but are not in the RTL, because the egress unit testbench failed with them. The throughput targets are met. |
+| INTx aggregation at the top level | not built | Assert_INTx and Deassert_INTx messages are flagged by routing and the upstream egress has an INTx event output wired to the configuration unit, but the egress does not yet consume the messages, so a drive's message is forwarded upstream unchanged. `intx_aggregate` and `intx_behind_credits` (both builds) fail on it, and SR-4 is covered by the configuration unit testbench only. |
+| `random_events` (storage seed 1 and the runs above) | failing test | A TLP whose sop follows the eop of a malformed TLP on a downstream port is forwarded instead of dropped as CONTAINED, up to 7 cycles after the trigger. |
+| `random_events` (storage seed 3) | failing test | After port 2 is released the test stops making progress until its cycle watchdog ends it at cycle 4,000,000, about ten minutes of wall time. The cause of the stall is not found. |
+| `close_reopen_pulse` (accelerator) | failing test | Link Disable set and cleared back to back with reads waiting reopens the port before its egress has drained, which the egress assertion reports. |
+| `closed_port_bad_tails`, `link_down_reads` (both) | failing test | A second surprise link-down after a Link Disable cycle latches no containment, and one of 16 reads after a reopen gets no completion. Neither is isolated between test, model and RTL. |
+| `containment_figures`, `broadcast_slot_empty` (accelerator) | failing test | A record counter or log register read at the end differs from the model. Not isolated. The containment figures themselves are met. |
+| `bus_reprogram` (storage) | failing test | A completion left port 2 after a later completion of its path while bridge 1's subordinate range was widened over bridge 2's. Not isolated between switch and scoreboard. |
+| `config_regs` (storage) | failing test | The model expects Assert_INTC for a bridge's own INTA only after the completion of the enabling write, but the specification lets it leave as soon as the write takes effect. |
+| Unit testbench `ingress` | see `dv/known_failing.txt` | Results of seeds 1 to 3 on the final RTL are listed there. |
 | Two triggers in one cycle on one port | not tested | Distinct triggers of one port cannot be aligned to one cycle from the port models, so `containment_two_ports` contains two ports in the same cycle instead. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
-| `broadcast_slot_empty` (accelerator) | failing test | A log record appears for a broadcast that skips a closed port, which must give no record. |
-| `random` (both, seeds 1 to 3) | failing test | Transmit valid drops inside TLPs whose source had already arrived at its own rate, so beats are not kept back to back while the port is open. Requests and completions with ID-Based Ordering set pass earlier posted writes of their path while the IDO Request Enable or IDO Completion Enable of their ingress bridge is clear (traced in both builds). Only seed 1 of each build was run after the gap check was added. |
-| `random_events` (both, seeds 1 to 3) | failing test | As `random`, and a TLP whose sop follows the eop of a malformed TLP on a downstream port is forwarded instead of being dropped as CONTAINED. After a surprise link-down, CA answers appear that the model does not expect and the port does not come back after its release, which is not yet traced to the model or the RTL. Only accelerator seed 1 was run. |
-| `config_regs` (storage), `unsupported` (both), `broadcast_slot_empty` (accelerator) | failing test | Per-reason record counters, the log head and Secondary Status bits read through configuration reads differ from the reference model after unsupported requests and broadcasts. |
-| `config_read_data` (both) | failing test | After UR answers alone, the upstream bridge shows the MALFORMED error kind and Fatal Error Detected, which the model does not predict. |
-| `register_reset` (storage) | failing test | Slot Status shows Data Link Layer State Changed clear after the first link-up on ports 1, 3 and 4. |
-| `register_reset` (accelerator) | failing test | The only failures of its run were the testbench's expected Link Status width, since corrected and not yet re-run. |
-| `access_control` (both) | failing test | The reference model predicts QPS_LOG_FULL_DROPS as all records minus the FIFO count, which is wrong after POP. The switch reads 0, as the specification gives. |
-| `bus_reprogram` (storage) | failing test | A completion toward bus 7 left port 2 after a later completion of the same path while bridge 1's bus range changed. The root cause is not yet found. |
-| `intx_aggregate`, `intx_behind_credits` (both) | failing test | INTx consumption at the upstream egress is not yet built, so no Assert_INTx or Deassert_INTx reaches the host. |
-| Containment tests at the top level | not built | Link-down during a cut-through write, a trigger during a drain, release with old posted TLPs, upstream link-down (hot reset), Secondary Bus Reset and Link Disable with the surprise trigger, and malformed or nullified tails toward a closed port have no top-level test yet, so DR-6, DR-7, DR-9, DR-11 and the upstream half of DR-10 are covered by unit testbenches and the Murphi models only. |
-| Murphi counterexample tests | not built | The four counterexamples in `doc/models.rst` are described as directed tests but not written yet. The reopen rule they led to (link_up and fc_limit_valid seen low since the close) is specified but not checked at the top level. |
+| Configuration write under traffic | weakness | The model accepts either value for a TLP received between a configuration write and its completion only when both values forward it, so `bus_reprogram` moves windows and bus ranges only between ports, and `random_events` reprograms them only once traffic has settled. |
+| Ordering cover point | gap | No configuration-write completion of the switch passing posted TLPs was seen in the random tests. |
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
-| Timing closure | not done | `make synth` was run on the accelerator build (see below); `make pnr` has not been run, and the reset network is untimed before placement. |
-| CI time | target missed | `bash .ci/run` takes far longer than ten minutes, mostly in Verilator builds of the unit testbenches for the planted faults. |
-| `make formal` | failing check | Every proof hit the 120-second limit when `make formal` ran on a machine with a load average near 57 on 8 cores. Run alone with `sby` at a load near 50, four of the five proofs finished in 8 to 73 seconds (see the Formal section of `doc/verification.rst`), and the bounded check of the port path with all three classes found no failure within 8 cycles but took 170 seconds. |
-| `make coverage` | target not measured | The coverage builds did not finish on the loaded machine, so no line or branch figure exists yet. The testbench and RTL contain no cover points, so the cover-point part of the target is missed. |
-| Order queue properties in simulation | check not run | Bound into the order queue unit testbench (seed 1), `cpl_pop_allowed` failed at time 483 because the testbench drains a closed port's FIFOs without ordering, as the egress does, and the checker counted those pops as departures. The pop checks are now in the formal build only, but the corrected binding has not been rebuilt and run, so it is in no file list. |
-| Configuration write under traffic | weakness | The reference model accepts either value for a TLP received between a configuration write and its completion only when both values forward it. Where one of them answers or drops the TLP, the model predicts the old value alone, so `bus_reprogram` moves windows and bus ranges only between ports. |
-| Shared buffer area | weakness | The write skid buffers take about 20,000 flops, and a reader's wait for a bank is not bounded in theory because writes have priority. |
+| `make coverage` | target not measured | The coverage builds and runs have not completed, so no line or branch figure exists, and the target is not in CI. A probe with `smoke` alone (storage, seed 1) gave 85.9 percent of lines and 75.2 percent of branches. The testbench and RTL contain no SystemVerilog cover points, so that part of the target is missed. |
+| `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
+| Timing closure | not done | `make synth` was not run on this RTL, so the reset-reach and flip-flop figures it now prints are not measured. The last run (accelerator build, earlier RTL) met 575 MHz on data paths, and the storage build missed by 4.6 ps on two endpoints. `make pnr` has not been run. |
+| Reset of egress data registers | not done | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs, but the egress still resets its data registers. |
+| CI time | target missed | `make test` alone took 1,591 s from an empty compiler cache, against ten minutes for lint, test and elab. |
+| Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof, and a reader's wait for a bank is not bounded because writes have priority. |
