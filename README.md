@@ -115,7 +115,9 @@ Most of it is the C++ compile of the testbench classes of the egress and
 ingress unit testbenches (one file of the egress testbench alone needs more
 than 14 minutes of CPU at `-Os`) and the storage `random_events` run on
 seed 3, which runs into its cycle watchdog after about ten minutes. `make
-formal` took 38 s, and `make lint` and `make elab` about a minute each. The
+mutants` took 2,148 s in a second clone at the same time, most of it in the
+seven egress rows, whose testbench class file is recompiled for every row.
+`make formal` took 38 s, and `make lint` and `make elab` about a minute each. The
 full `bash .ci/run` was not timed end to end, and the two-core time was not
 measured.
 
@@ -130,7 +132,7 @@ measured.
 | Last completion owed after a stall trigger | at most 256 cycles | 43 cycles (test `stall_trigger`, both builds) | `make test` |
 | Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 10 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds) | `make test` |
 | Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 61 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds) | `make test` |
-| Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived, 1 not caught (see known issues) | `make mutants` |
+| Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues); the ingress rows were rerun after their testbench was corrected | `make mutants` |
 | Formal proofs of the order queue (FIFOs of 2) and one buffer bank (8 rows) | every property proved or bounded as documented | 4 proofs complete, the order queue with all three classes bounded at 8 cycles, in 38 s | `make formal` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
 | Murphi live-context model | under 5 minutes | 1,018,846 states in 131 s | `make model` |
@@ -163,5 +165,5 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
 | Timing closure | not done | `make synth` was not run on this RTL, so the reset-reach and flip-flop figures it now prints are not measured. The last run (accelerator build, earlier RTL) met 575 MHz on data paths, and the storage build missed by 4.6 ps on two endpoints. `make pnr` has not been run. |
 | Reset of egress data registers | not done | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs, but the egress still resets its data registers. |
-| CI time | target missed | `make test` alone took 1,591 s from an empty compiler cache, against ten minutes for lint, test and elab. |
+| CI time | target missed | `make test` alone took 1,591 s and `make mutants` 2,148 s from an empty compiler cache, against ten minutes for lint, test and elab and thirty for the whole run. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof, and a reader's wait for a bank is not bounded because writes have priority. |
