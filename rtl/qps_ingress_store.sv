@@ -314,11 +314,6 @@ module qps_ingress_store
   assign closed_valid = slow_state == SLOW_FREE && slow_log;
   assign closed_port = slow_port;
 
-  // Note the egress that gave up the entry, for the log of the closed port
-  always_ff @(posedge clk) begin
-    if (slow_state == SLOW_WAIT && slow_rsp) slow_port <= abandon_port[ADDR_W'(slow_cur)];
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slow_state <= SLOW_IDLE;
@@ -361,12 +356,13 @@ module qps_ingress_store
     end
   end
 
-  // Hold the line list and header read for the slow path
+  // Hold the line list, header and abandoning egress for the slow path
   always_ff @(posedge clk) begin
     if (slow_state == SLOW_WAIT && slow_rsp) begin
       line_ram_hold <= hdr_rd_rsp.lines.lines;
       closed_hdr <= hdr_rd_rsp.hdr.hdr;
       closed_hdr[0] <= hdr_rd_rsp.hdr.hdr[0] | converted[ADDR_W'(slow_cur)];
+      slow_port <= abandon_port[ADDR_W'(slow_cur)];
     end
   end
 
