@@ -14,6 +14,7 @@ work="$root/build/syn"
 cores="${NUM_CORES:-$(nproc)}"
 limit="${SYNTH_TIME_LIMIT:-3600}"
 status=0
+mkdir -p "$work"
 
 for build in "$@"; do
   flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
