@@ -5,7 +5,8 @@ import re
 import sys
 from pathlib import Path
 
-SECTIONS = ("design", "flops", "slack", "reset", "reset_endpoints", "units", "loops", "end")
+SECTIONS = ("design", "flops", "slack", "reset", "reset_endpoints", "reset_ports", "units", "loops",
+            "end")
 LOOPS = ("scheduler", "bank_allocation", "free_bitmap")
 
 
@@ -113,9 +114,17 @@ def main():
           f"{int(slack['setup_violations'])} endpoints failing")
     print(f"  from reset synchronizers {slack['reset_setup_slack_ps']:.1f} ps")
     print(f"       {sections['reset'][0].strip()}")
-    print(f"  reset reaches          {reset_total} data pins or enables")
+    reset_ports = []
+    for line in sections["reset_ports"]:
+        match = re.fullmatch(r"port (\S+)", line.strip())
+        if not match:
+            fail(f"unparsed line in section 'reset_ports' of {timing_file}: {line}")
+        reset_ports.append(match.group(1))
+    data_ports = [port for port in reset_ports if re.search(r"tx_data|tx_dwords|fc_adv", port)]
+    print(f"  reset reaches          {reset_total} pins, {len(reset_ports)} of them output ports")
     for unit, count in sorted(reset_ends.items(), key=lambda item: -item[1]):
         print(f"       {count:7d}  {unit}")
+    print(f"       ports: {' '.join(reset_ports) if reset_ports else 'none'}")
     print(f"  flip-flop bits         {flop_total}")
     for unit, count in sorted(flops.items(), key=lambda item: -item[1]):
         print(f"       {count:7d}  {unit}")
@@ -135,6 +144,9 @@ def main():
         else:
             print(f"  loop {loop:17} {float(value):.1f} ps")
             print(f"       {path}")
+    if data_ports:
+        print(f"report: the reset reaches data outputs {' '.join(data_ports)}")
+        status = 1
     if slack["worst_setup_slack_ps"] < 0:
         print("report: setup slack is negative at the slow corner")
         status = 1

@@ -130,6 +130,7 @@ foreach register [all_registers] {
 set reset_line "none"
 set reset_slack 0.0
 set reset_endpoints [dict create]
+set reset_ports {}
 if { [llength $reset_starts] > 0 } {
   set reset_path [lindex [find_timing_paths -path_delay max -corner $corner \
     -from $reset_starts -group_path_count 1 -sort_by_slack] 0]
@@ -146,7 +147,11 @@ if { [llength $reset_starts] > 0 } {
   set reset_ends [find_timing_paths -path_delay max -corner $corner -from $reset_starts \
     -group_path_count $path_limit -endpoint_path_count 1]
   foreach path_end $reset_ends {
-    dict incr reset_endpoints [unit_of [get_full_name [get_property $path_end endpoint]]]
+    set endpoint [get_full_name [get_property $path_end endpoint]]
+    dict incr reset_endpoints [unit_of $endpoint]
+    if { [get_property [get_property $path_end endpoint] is_port] } {
+      lappend reset_ports $endpoint
+    }
   }
   unset reset_ends
 
@@ -178,6 +183,13 @@ foreach unit [lsort [dict keys $reset_endpoints]] {
   incr reset_total [dict get $reset_endpoints $unit]
 }
 puts $out "total $reset_total"
+
+# Name the output ports a reset synchronizer reaches, because only the
+# control outputs may be gated with the reset
+section $out "reset_ports"
+foreach port [lsort $reset_ports] {
+  puts $out "port $port"
+}
 
 # Worst path of every endpoint, kept as text and pins because a later
 # report_checks frees the path objects
