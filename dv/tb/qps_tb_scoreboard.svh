@@ -121,7 +121,9 @@ class qps_expect;
   longint met_cycle;
   bit resolved;
   longint passed_by[$];
+  int passed_at[$];
   int permitted[$];
+  int permitted_at[$];
 
   function new(int source, qps_tlp ingress);
     seq = next_seq++;
@@ -271,8 +273,14 @@ class qps_scoreboard;
       if (other.met || other == item || !other.ordered || !item.ordered) continue;
       if (other.source != item.source || other.seq > item.seq) continue;
       if (!other.can_forward(port)) continue;
-      if (forbidden_pass(item, other)) other.passed_by.push_back(item.seq);
-      else other.permitted.push_back(pass_kind(item, other, port));
+      if (forbidden_pass(item, other)) begin
+        other.passed_by.push_back(item.seq);
+        other.passed_at.push_back(port);
+      end
+      else begin
+        other.permitted.push_back(pass_kind(item, other, port));
+        other.permitted_at.push_back(port);
+      end
     end
   endfunction
 
@@ -312,9 +320,9 @@ class qps_scoreboard;
   endfunction
 
   // Count the permitted passes over a TLP once it has left itself
-  function void count_passes(qps_expect item);
+  function void count_passes(qps_expect item, int port);
     int seen[int];
-    foreach (item.permitted[i]) seen[item.permitted[i]] = 1;
+    foreach (item.permitted[i]) if (item.permitted_at[i] == port) seen[item.permitted[i]] = 1;
     foreach (seen[kind]) pass_count[kind]++;
   endfunction
 
@@ -343,18 +351,22 @@ class qps_scoreboard;
         qps_report::debug($sformatf("port %0d delivered %s", port, tlp.sprint()));
         if (alt.kind == OUT_FORWARD) begin
           record_ordering(item, port);
-          count_passes(item);
+          count_passes(item, port);
         end
         if (alt.kind == OUT_ANSWER && port == 0) check_answer_order(item);
-        if (item.passed_by.size() > 0)
+        // A TLP that could go to several ports was passed only by TLPs of the port it took
+        foreach (item.passed_by[p])
+        if (item.passed_at[p] == port) begin
           qps_report::error($sformatf(
                             "port %0d: %s (#%0d, ido %0d) left after later TLP %s, which may not pass it",
                             port,
                             tlp.sprint(),
                             item.seq,
                             item.id_based,
-                            describe(item.passed_by[0])
+                            describe(item.passed_by[p])
                             ));
+          break;
+        end
         pending.delete(i);
         done.push_back(item);
         model.met(item, a);

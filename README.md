@@ -152,7 +152,6 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | `close_reopen_pulse` (accelerator) | failing test | Link Disable set and cleared back to back with reads waiting reopens the port before its egress has drained, which the egress assertion reports. |
 | `closed_port_bad_tails`, `link_down_reads` (both) | failing test | A second surprise link-down after a Link Disable cycle latches no containment, and one of 16 reads after a reopen gets no completion. Neither is isolated between test, model and RTL. |
 | `containment_figures`, `broadcast_slot_empty` (accelerator) | failing test | A record counter or log register read at the end differs from the model. Not isolated. The containment figures themselves are met. |
-| `bus_reprogram` (storage) | failing test | A completion left port 2 after a later completion of its path while bridge 1's subordinate range was widened over bridge 2's. Not isolated between switch and scoreboard. |
 | `config_regs` (storage) | failing test | The model expects Assert_INTC for a bridge's own INTA only after the completion of the enabling write, but the specification lets it leave as soon as the write takes effect. |
 | Unit testbench `ingress`, seed 2 | failing test | The assertion that a class holds no more header-store entries than its header credits in use plus the spares fires on the storage upstream port. Seed 2 passed before the ingress data-register, pack-slot and credit-rule changes, and the cause is not found. Seeds 1 and 3 pass. |
 | Two triggers in one cycle on one port | not tested | Distinct triggers of one port cannot be aligned to one cycle from the port models, so `containment_two_ports` contains two ports in the same cycle instead. |
