@@ -146,12 +146,13 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Item | Kind | Reason |
 |---|---|---|
 | Transmit gaps: `throughput`, `slow_drive`, `throughput_pool_drained` (storage), `random` (both, seeds 1 to 3), `random_events` (both), `credit_wrap`, `nullify_cut_through`, `reset`, `reset_mid_traffic` (both), `hot_reset_mid_traffic`, `nullify_stalled_window`, `truncated_tlp` (storage) | failing test | Transmit valid drops between sop and eop of TLPs whose source is good, on x4-to-x8 and x8-to-x8 paths. Traces put it on egress line reads that lose their bank to a write of the same cycle, because writes have priority, so the egress line buffer runs dry. A start threshold derived from the source's negotiated rate and a deeper x8 line buffer were designed but are not in the RTL, because the egress unit testbench failed with them. The throughput targets are met. |
-| INTx aggregation at the top level | not built | Assert_INTx and Deassert_INTx messages are flagged by routing and the upstream egress has an INTx event output wired to the configuration unit, but the egress does not yet consume the messages, so a drive's message is forwarded upstream unchanged. `intx_aggregate` and `intx_behind_credits` (both builds) fail on it, and SR-4 is covered by the configuration unit testbench only. |
+| INTx aggregation at the top level | not built | Assert_INTx and Deassert_INTx messages are flagged by routing and the upstream egress has an INTx event output wired to the configuration unit, but the egress does not yet consume the messages, so a drive's message is forwarded upstream unchanged. `intx_aggregate` and `intx_behind_credits` (both builds) fail on it. They cover swizzling, the OR with the bridges' own INTA, clearing by Link Disable, Secondary Bus Reset, link-down, containment and hot reset, the order behind earlier writes, consumption without host credits, and SR-4. |
 | `random_events` (storage seed 1 and the runs above) | failing test | A TLP whose sop follows the eop of a malformed TLP on a downstream port is forwarded instead of dropped as CONTAINED, up to 7 cycles after the trigger. |
 | `random_events` (storage seed 3) | failing test | After port 2 is released the test stops making progress until its cycle watchdog ends it at cycle 4,000,000, about ten minutes of wall time. The cause of the stall is not found. |
 | `close_reopen_pulse` (accelerator) | failing test | Link Disable set and cleared back to back with reads waiting reopens the port before its egress has drained, which the egress assertion reports. |
 | `closed_port_bad_tails`, `link_down_reads` (both) | failing test | A second surprise link-down after a Link Disable cycle latches no containment, and one of 16 reads after a reopen gets no completion. Neither is isolated between test, model and RTL. |
-| `containment_figures`, `broadcast_slot_empty` (accelerator) | failing test | A record counter or log register read at the end differs from the model. Not isolated. The containment figures themselves are met. |
+| `containment_figures` (accelerator) | failing test | A record counter or log register read at the end differs from the model. Not isolated. The containment figures themselves are met. |
+| `broadcast_slot_empty` (accelerator) | failing test | A broadcast queued at port 1 when Link Disable closes it gets a PORT_CLOSED record in bridge 1, which the specification forbids. With port 2 empty the broadcast has one target, the ingress marks only tokens of several targets as shared, and the egress suppresses the record of shared tokens only. The storage build passes because its broadcasts have three targets. |
 | `config_regs` (storage) | failing test | The model expects Assert_INTC for a bridge's own INTA only after the completion of the enabling write, but the specification lets it leave as soon as the write takes effect. |
 | Unit testbench `ingress`, seed 2 | failing test | The assertion that a class holds no more header-store entries than its header credits in use plus the spares fires on the storage upstream port. Seed 2 passed before the ingress data-register, pack-slot and credit-rule changes, and the cause is not found. Seeds 1 and 3 pass. |
 | Two triggers in one cycle on one port | not tested | Distinct triggers of one port cannot be aligned to one cycle from the port models, so `containment_two_ports` contains two ports in the same cycle instead. |
