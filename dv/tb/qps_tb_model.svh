@@ -346,9 +346,25 @@ class qps_model extends qps_commit_hook;
     return status;
   endfunction
 
-  // Recompute INTx wires and MSI events, expecting the messages they cause
+  // Recompute INTx wires and MSI events, expecting the messages they cause.
+  // Writes still waiting for their completion are applied here, because a write
+  // may take effect, and change an interrupt, before its completion is sent.
   function void update_interrupts();
     bit [3:0] wires = 4'h0;
+    bit interrupt_status[NUM_PORTS];
+    qps_bridge_regs saved[NUM_PORTS];
+    int saved_bus[NUM_PORTS];
+    foreach (regs[p]) begin
+      saved[p] = regs[p];
+      saved_bus[p] = captured_bus[p];
+    end
+    if (writes.size() > 0) begin
+      foreach (regs[p]) regs[p] = saved[p].copy();
+      foreach (writes[seq]) begin
+        regs[writes[seq].bridge].write(writes[seq].offset, writes[seq].data, writes[seq].be);
+        captured_bus[writes[seq].bridge] = writes[seq].bus;
+      end
+    end
     for (int k = 1; k < NUM_PORTS; k++) begin
       bit [1:0] enabled;
       bit [1:0] status = bridge_events(k, enabled);
@@ -356,9 +372,10 @@ class qps_model extends qps_commit_hook;
       bit msi_on = regs[k].get(REG_MSI_CONTROL, 16, 1);
       bit active = |(status & enabled);
       event_status[k] = status;
-      regs[k].set(REG_COMMAND, 19, 1, active && !msi_on);
+      interrupt_status[k] = active && !msi_on;
       if (active && !msi_on && !regs[k].get(REG_COMMAND, 10, 1)) wires[(k-1)%4] = 1'b1;
       if (msi_on && |(rising & enabled) && bus_master(k) && bus_master(0)) expect_msi(k);
+      if (wires_held_clear(k)) port_wires[k] = 4'h0;
       if (port_open(k)) for (int i = 0; i < 4; i++) if (port_wires[k][i]) wires[(i+k-1)%4] = 1'b1;
     end
     for (int w = 0; w < 4; w++)
@@ -369,6 +386,19 @@ class qps_model extends qps_commit_hook;
       expect_originated(0, message);
     end
     upstream_wires = wires;
+
+    // Restore the registers and keep Interrupt Status in both views
+    foreach (regs[p]) begin
+      if (p != 0) saved[p].set(REG_COMMAND, 19, 1, interrupt_status[p]);
+      regs[p] = saved[p];
+      captured_bus[p] = saved_bus[p];
+    end
+  endfunction
+
+  // Link Disable and Secondary Bus Reset clear the wires of a port from the write on
+  function bit wires_held_clear(int port);
+    return regs[port].get(REG_LINK_CONTROL, 4, 1) || regs[port].get(REG_BRIDGE_CONTROL, 22, 1) ||
+        regs[0].get(REG_BRIDGE_CONTROL, 22, 1);
   endfunction
 
   function void expect_msi(int port);
@@ -736,7 +766,7 @@ class qps_model extends qps_commit_hook;
         continue;
       end
       intx_queue.delete(i);
-      if (port_open(message.port)) begin
+      if (port_open(message.port) && !wires_held_clear(message.port)) begin
         port_wires[message.port][message.code[1:0]] = (message.code < MSG_DEASSERT_INTA);
         update_interrupts();
       end
@@ -995,6 +1025,7 @@ class qps_model extends qps_commit_hook;
       write.bus = tlp.dest_id[15:8];
       writes[item.seq] = write;
       if (offset == REG_CTN_STS && write.be[0] && write.data[0]) releasing[bridge] = 1'b1;
+      update_interrupts();
       cpl = new_completion(tlp, completer, CPL_SC, 4, 7'h0, 0);
       item.set_order(cpl);
       item.barrier_free = 1'b1;

@@ -153,7 +153,6 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | `closed_port_bad_tails`, `link_down_reads` (both) | failing test | A second surprise link-down after a Link Disable cycle latches no containment, and one of 16 reads after a reopen gets no completion. Neither is isolated between test, model and RTL. |
 | `containment_figures` (accelerator) | failing test | A record counter or log register read at the end differs from the model. Not isolated. The containment figures themselves are met. |
 | `broadcast_slot_empty` (accelerator) | failing test | A broadcast queued at port 1 when Link Disable closes it gets a PORT_CLOSED record in bridge 1, which the specification forbids. With port 2 empty the broadcast has one target, the ingress marks only tokens of several targets as shared, and the egress suppresses the record of shared tokens only. The storage build passes because its broadcasts have three targets. |
-| `config_regs` (storage) | failing test | The model expects Assert_INTC for a bridge's own INTA only after the completion of the enabling write, but the specification lets it leave as soon as the write takes effect. |
 | Unit testbench `ingress`, seed 2 | failing test | The assertion that a class holds no more header-store entries than its header credits in use plus the spares fires on the storage upstream port. Seed 2 passed before the ingress data-register, pack-slot and credit-rule changes, and the cause is not found. Seeds 1 and 3 pass. |
 | Two triggers in one cycle on one port | not tested | Distinct triggers of one port cannot be aligned to one cycle from the port models, so `containment_two_ports` contains two ports in the same cycle instead. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
