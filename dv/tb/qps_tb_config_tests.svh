@@ -592,8 +592,10 @@ endclass
 virtual class qps_intx_test extends qps_directed_test;
   bit [3:0] seen;
   bit [3:0] port_wires[NUM_PORTS];
+  bit own_inta[NUM_PORTS];
   int asserts[4];
   int deasserts[4];
+  longint last_message_cycle[4];
 
   function new(string name);
     super.new(name);
@@ -618,16 +620,19 @@ virtual class qps_intx_test extends qps_directed_test;
             level ? "asserted" : "deasserted"
             ));
       seen[line] = level;
+      last_message_cycle[line] = qps_report::cycle;
       if (level) asserts[line]++;
       else deasserts[line]++;
     end
   endfunction
 
-  // Wire i of port k drives upstream wire (i + k - 1) mod 4
+  // Wire i of port k drives upstream wire (i + k - 1) mod 4, and bridge k adds its own INTA
   function bit [3:0] expected_wires();
     bit [3:0] wires = 4'h0;
-    for (int k = 1; k < NUM_PORTS; k++)
-    for (int i = 0; i < 4; i++) if (port_wires[k][i]) wires[(i+k-1)%4] = 1'b1;
+    for (int k = 1; k < NUM_PORTS; k++) begin
+      for (int i = 0; i < 4; i++) if (port_wires[k][i]) wires[(i+k-1)%4] = 1'b1;
+      if (own_inta[k]) wires[(k-1)%4] = 1'b1;
+    end
     return wires;
   endfunction
 
@@ -636,21 +641,41 @@ virtual class qps_intx_test extends qps_directed_test;
                        device(port));
   endfunction
 
+  // Compare the upstream wires with the expected ones after the switch has settled
+  task expect_wires(bit [3:0] previous, string when);
+    settle(5000);
+    check(seen == expected_wires(), $sformatf(
+          "%s: upstream wires %04b, expected %04b", when, seen, expected_wires()));
+    if (previous == expected_wires())
+      check(seen == previous, $sformatf("%s: a message was sent although no upstream wire changed",
+                                        when));
+  endtask
+
   task intx(int port, int line, bit level);
     bit [3:0] previous = seen;
     void'(send(port, intx_message(port, line, level)));
     port_wires[port][line] = level;
-    settle();
-    check(seen == expected_wires(), $sformatf(
-          "port %0d %s INT%c: upstream wires %04b, expected %04b",
-          port,
-          level ? "asserts" : "deasserts",
-          8'h41 + 8'(line),
-          seen,
-          expected_wires()
-          ));
-    if (previous == expected_wires())
-      check(seen == previous, "a message was sent although no upstream wire changed");
+    expect_wires(previous, $sformatf(
+                 "port %0d %s INT%c", port, level ? "asserts" : "deasserts", 8'h41 + 8'(line)));
+  endtask
+
+  // A configuration write that changes the own INTA of a bridge
+  task own_write(int port, int offset, bit [31:0] data, bit [3:0] be, bit own, string what);
+    bit [3:0] previous = seen;
+    write_bridge(port, offset, data, be);
+    own_inta[port] = own;
+    expect_wires(previous, $sformatf("bridge %0d %s", port, what));
+  endtask
+
+  // Interrupt Status of a bridge
+  task expect_interrupt_status(int port, bit expected, string when);
+    read_expect(port, REG_COMMAND, 32'h0008_0000, {12'h0, expected, 19'h0}, {
+                "Interrupt Status ", when});
+  endtask
+
+  task link_down_clears(int port, string how, bit [3:0] previous);
+    port_wires[port] = 4'h0;
+    expect_wires(previous, $sformatf("after %s of port %0d", how, port));
   endtask
 
   task release_port(int port);
@@ -660,13 +685,36 @@ virtual class qps_intx_test extends qps_directed_test;
   endtask
 endclass
 
-// Aggregation and swizzling of the INTx wires of several devices
+// Aggregation and swizzling of the INTx wires of several devices and the bridges
 class qps_test_intx_aggregate extends qps_intx_test;
   function new();
     super.new("intx_aggregate");
   endfunction
 
+  // Own INTA of bridge 2 on wire B, shared with INTB of the device on port 1
+  task own_inta_shared();
+    bit [31:0] slot;
+    note("own INTA of bridge 2 and INTB of port 1 on upstream wire B");
+    read_bridge(2, REG_SLOT_CONTROL, slot);
+    check(slot[24], "Data Link Layer State Changed of bridge 2 is clear after its link came up");
+    own_write(2, REG_SLOT_CONTROL, 32'h0000_1020, 4'b0011, 1'b1, "enables its link event");
+    expect_interrupt_status(2, 1'b1, "with the link event enabled and set");
+    intx(1, 1, 1'b1);
+    own_write(2, REG_COMMAND, 32'h0000_0406, 4'b0011, 1'b0, "sets Interrupt Disable");
+    expect_interrupt_status(2, 1'b1, "with Interrupt Disable set");
+    intx(1, 1, 1'b0);
+    own_write(2, REG_COMMAND, 32'h0000_0006, 4'b0011, 1'b1, "clears Interrupt Disable");
+    intx(1, 1, 1'b1);
+    own_write(2, REG_SLOT_CONTROL, 32'h0100_0000, 4'b1000, 1'b0, "clears its link event");
+    expect_interrupt_status(2, 1'b0, "after the link event was cleared");
+    intx(1, 1, 1'b0);
+    own_write(2, REG_SLOT_CONTROL, 32'h0000_0000, 4'b0011, 1'b0, "disables its link event");
+    check(asserts[1] == 2 && deasserts[1] == 2, $sformatf(
+          "wire B: %0d asserts and %0d deasserts, expected 2 and 2", asserts[1], deasserts[1]));
+  endtask
+
   virtual task body();
+    bit [3:0] previous;
     configure();
 
     note("two devices on one upstream wire");
@@ -677,92 +725,240 @@ class qps_test_intx_aggregate extends qps_intx_test;
     check(asserts[0] == 1 && deasserts[0] == 1, $sformatf(
           "wire A: %0d asserts and %0d deasserts, expected 1 and 1", asserts[0], deasserts[0]));
 
+    own_inta_shared();
+
     note("INTA of every port, and INTC of port 1");
     for (int port = 1; port < NUM_PORTS; port++) intx(port, 0, 1'b1);
     intx(1, 2, 1'b1);
 
-    note("link-down of port 2 clears its wires");
+    note("Link Disable of port 2 clears its wires");
+    previous = seen;
     write_bridge(2, REG_LINK_CONTROL, 32'h0000_0010, 4'h1);
     wait_link(2, 1'b0);
-    port_wires[2] = 4'h0;
-    settle();
-    check(seen == expected_wires(), $sformatf(
-          "after the link-down of port 2: upstream wires %04b, expected %04b",
-          seen,
-          expected_wires()
-          ));
+    link_down_clears(2, "Link Disable", previous);
     write_bridge(2, REG_LINK_CONTROL, 32'h0, 4'h1);
     wait_link(2, 1'b1);
-    settle();
-    check(seen == expected_wires(), $sformatf(
-          "after port 2 came back: upstream wires %04b, expected %04b", seen, expected_wires()));
+    expect_wires(seen, "after port 2 came back");
+
+    // The link change left Data Link Layer State Changed set in bridge 2
+    note("Secondary Bus Reset of bridge 2 clears its wires but not the own INTA of the bridge");
+    own_write(2, REG_SLOT_CONTROL, 32'h0000_1020, 4'b0011, 1'b1, "enables its link event");
+    intx(2, 2, 1'b1);
+    previous = seen;
+    write_bridge(2, REG_BRIDGE_CONTROL, 32'h0040_0000, 4'b0100);
+    wait_link(2, 1'b0);
+    link_down_clears(2, "Secondary Bus Reset", previous);
+    write_bridge(2, REG_BRIDGE_CONTROL, 32'h0, 4'b0100);
+    wait_link(2, 1'b1);
+    expect_wires(seen, "after the Secondary Bus Reset of port 2 ended");
+    own_write(2, REG_SLOT_CONTROL, 32'h0000_0000, 4'b0011, 1'b0, "disables its link event");
+    write_bridge(2, REG_SLOT_CONTROL, 32'h0100_0000, 4'b1000);
+
+    note("plain link-down of port 2 with the surprise trigger disabled clears its wires");
+    intx(2, 0, 1'b1);
+    write_bridge(2, REG_CTN_CTL, 32'h0000_021e);
+    previous = seen;
+    env.dll[2].enable_link = 1'b0;
+    wait_link(2, 1'b0);
+    link_down_clears(2, "a link-down", previous);
+    env.dll[2].enable_link = 1'b1;
+    wait_link(2, 1'b1);
+    expect_wires(seen, "after the link of port 2 came back");
+    write_bridge(2, REG_CTN_CTL, 32'h0000_021f);
 
     note("containment of port 1 clears its wires");
+    previous = seen;
     void'(send(1, new_mem_write(
                {qps_address_map::host_address(5)[63:12], 12'hfc0}, 128, device(1))));
-    port_wires[1] = 4'h0;
     wait_link(1, 1'b0);
-    settle();
-    check(seen == expected_wires(), $sformatf(
-          "port 1 contained: upstream wires %04b, expected %04b", seen, expected_wires()));
+    link_down_clears(1, "containment", previous);
     release_port(1);
-    check(seen == expected_wires(), $sformatf(
-          "port 1 released: upstream wires %04b, expected %04b", seen, expected_wires()));
+    expect_wires(seen, "after port 1 was released");
 
     note("every remaining wire deasserted");
     for (int port = 1; port < NUM_PORTS; port++)
     for (int line = 0; line < 4; line++) if (port_wires[port][line]) intx(port, line, 1'b0);
-    check(seen == 4'h0, $sformatf("upstream wires %04b at the end", seen));
+    check(seen == 4'h0, $sformatf("upstream wires %04b after the deasserts", seen));
+    hot_reset();
+  endtask
+
+  // A hot reset forgets the wires and their sent state without sending Deassert_INTx
+  task hot_reset();
+    int earlier_deasserts;
+    int earlier_asserts = asserts[0];
+    note("hot reset of the switch with wires A and B asserted");
+    intx(1, 0, 1'b1);
+    intx(NUM_DOWN, (6 - NUM_DOWN) % 4, 1'b1);
+    earlier_deasserts = deasserts.sum();
+    env.dll[0].enable_link = 1'b0;
+    while (env.dll[0].link_up) env.wait_cycles(1);
+    env.flush_traffic();
+    env.wait_cycles(300);
+    env.flush_traffic();
+    env.dll[0].enable_link = 1'b1;
+    env.wait_links_up();
+
+    // The host forgets its wires with the reset
+    seen = 4'h0;
+    foreach (port_wires[p]) port_wires[p] = 4'h0;
+    env.cfg.primary_bus  = 0;
+    env.cfg.internal_bus = 0;
+    configure();
+    settle();
+    check(deasserts.sum() == earlier_deasserts, $sformatf(
+          "%0d Deassert_INTx messages after the hot reset", deasserts.sum() - earlier_deasserts));
+    intx(1, 0, 1'b1);
+    check(asserts[0] == earlier_asserts + 2, $sformatf(
+          "wire A asserted %0d times across the hot reset, expected 2", asserts[0] - earlier_asserts));
+    intx(1, 0, 1'b0);
   endtask
 endclass
 
-// An INTA queued behind posted writes that wait for host credits, then the drive's link fails
+// INTx messages behind posted writes that wait for host credits
 class qps_test_intx_behind_credits extends qps_intx_test;
-  localparam int WRITES = 48;
+  localparam int HOST_DATA_CREDITS = 64;
   int host_writes;
+  longint last_write_cycle;
 
   function new();
     super.new("intx_behind_credits");
   endfunction
 
-  virtual function void on_delivered(int port, qps_tlp tlp);
-    super.on_delivered(port, tlp);
-    if (port == 0 && tlp.is_mem_write() && tlp.requester_id == device(1)) host_writes++;
+  // The host advertises few posted data credits, so 64-byte writes stall while header credits remain
+  virtual function void prepare();
+    env.dll[0].tx.init_d[CLASS_P] = HOST_DATA_CREDITS;
   endfunction
 
-  virtual task body();
-    qps_rx_item last_item;
-    configure();
+  virtual function void on_delivered(int port, qps_tlp tlp);
+    super.on_delivered(port, tlp);
+    if (port == 0 && tlp.is_mem_write() && tlp.requester_id == device(1)) begin
+      host_writes++;
+      last_write_cycle = qps_report::cycle;
+    end
+  endfunction
 
-    note("host holds its posted credits while port 1 sends writes and an INTA");
-    env.dll[0].tx.hold_returns = 1'b1;
-    for (int i = 0; i < WRITES; i++)
-      void'(send(1, new_mem_write(qps_address_map::host_address(i), 64, device(1))));
+  function int host_free_header();
+    return (env.dll[0].tx.limit_h[CLASS_P] - env.dll[0].tx.consumed_h[CLASS_P]) & 8'hff;
+  endfunction
+
+  function int host_free_data();
+    return (env.dll[0].tx.limit_d[CLASS_P] - env.dll[0].tx.consumed_d[CLASS_P]) & 12'hfff;
+  endfunction
+
+  // Posted header credits of port 1 that its partner holds
+  function int port_free_header(int port);
+    return (env.dll[port].rx.adv_h[CLASS_P] - env.dll[port].rx.consumed_h[CLASS_P]) & 8'hff;
+  endfunction
+
+  task send_writes(int count, int bytes, int first);
+    for (int i = 0; i < count; i++)
+      void'(send(1, new_mem_write(qps_address_map::host_address(first + i), bytes, device(1))));
+  endtask
+
+  task wait_writes(int count, int limit = 20000);
+    int waited = 0;
+    while (host_writes < count && waited < limit) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+  endtask
+
+  // An Assert_INTA takes effect only after the writes ahead of it have left
+  task behind_stalled_writes();
+    int fit;
+    int total;
+    qps_rx_item last_item;
+    env.dll[0].tx.hold_class[CLASS_P] = 1'b1;
+    fit = host_free_data() / 4;
+    total = fit + 4;
+    note($sformatf("%0d writes of 64 bytes and an INTA from port 1, the host has data for %0d",
+                   total, fit));
+    send_writes(total, 64, 0);
+    last_item = send(1, intx_message(1, 0, 1'b1));
+    env.wait_sent(last_item);
+    env.wait_cycles(400);
+    check(host_writes == fit, $sformatf("%0d writes left before the host returned credits, expected %0d",
+                                        host_writes, fit));
+    check(asserts[0] == 0, "Assert_INTA left while earlier writes of port 1 were still queued");
+    env.dll[0].tx.hold_class[CLASS_P] = 1'b0;
+    port_wires[1][0] = 1'b1;
+    expect_wires(4'h0, "port 1 asserted INTA behind its writes");
+    check(host_writes == total, $sformatf("%0d of %0d writes delivered", host_writes, total));
+    check(asserts[0] == 1 && last_message_cycle[0] > last_write_cycle, $sformatf(
+          "Assert_INTA at cycle %0d, last write of port 1 at %0d", last_message_cycle[0],
+          last_write_cycle));
+  endtask
+
+  // A message at the head of the path is consumed while the host has no posted header credit
+  task consumed_without_credits();
+    int fit;
+    int written = host_writes;
+    env.wait_cycles(400);
+    env.dll[0].tx.hold_class[CLASS_P] = 1'b1;
+    fit = host_free_header();
+    check(fit <= host_free_data(), $sformatf("the host has %0d posted header and %0d data credits",
+                                             fit, host_free_data()));
+    note($sformatf("%0d writes of 4 bytes use every posted header credit of the host, then a Deassert_INTA",
+                   fit));
+    send_writes(fit, 4, 100);
+    void'(send(1, intx_message(1, 0, 1'b0)));
+    wait_writes(written + fit);
+    env.wait_cycles(600);
+    check(host_free_header() == 0, $sformatf("the host still has %0d posted header credits",
+                                             host_free_header()));
+    check(deasserts[0] == 0, "Deassert_INTA left without a posted header credit at the host");
+    check(port_free_header(1) == initial_header_credits(1, CLASS_P), $sformatf(
+          "port 1 holds %0d of %0d posted header credits, so the Deassert_INTA was not consumed",
+          port_free_header(1), initial_header_credits(1, CLASS_P)));
+    env.dll[0].tx.hold_class[CLASS_P] = 1'b0;
+    port_wires[1][0] = 1'b0;
+    expect_wires(4'h1, "host credits returned");
+  endtask
+
+  // Writes and an Assert_INTA queued behind a host short of credits, then the link of port 1 fails
+  task queued_across_link_down();
+    int fit;
+    int total;
+    int written = host_writes;
+    qps_rx_item last_item;
+    intx(1, 1, 1'b1);
+    env.wait_cycles(400);
+    env.dll[0].tx.hold_class[CLASS_P] = 1'b1;
+    fit = host_free_data() / 4;
+    total = fit + 4;
+    note($sformatf("%0d writes and an INTA queued behind a host short of credits, then port 1 fails",
+                   total));
+    send_writes(total, 64, 200);
     last_item = send(1, intx_message(1, 0, 1'b1));
     env.wait_sent(last_item);
     env.wait_cycles(200);
-    note($sformatf("%0d of %0d writes delivered before the link-down", host_writes, WRITES));
-    check(host_writes < WRITES, "every write left, so the INTA was not queued behind them");
+    check(host_writes - written < total, "every write left, so the INTA was not queued behind them");
 
-    note("port 1 link fails, then the host returns its credits");
     env.dll[1].enable_link = 1'b0;
     wait_link(1, 1'b0);
     env.wait_cycles(100);
-    env.dll[0].tx.hold_returns = 1'b0;
-    settle();
-    check(host_writes == WRITES, $sformatf("%0d of %0d writes delivered", host_writes, WRITES));
-    check(asserts[0] == 0 && seen == 4'h0, $sformatf(
-          "the INTA of the failed port reached the host: %0d asserts, wires %04b",
-          asserts[0],
-          seen
-          ));
+    env.dll[0].tx.hold_class[CLASS_P] = 1'b0;
+    link_down_clears(1, "the link failure", 4'h2);
+    check(host_writes - written == total, $sformatf("%0d of %0d writes delivered",
+                                                    host_writes - written, total));
+    check(asserts[0] == 1 && seen == 4'h0, $sformatf(
+          "the INTA of the failed port reached the host: %0d asserts of wire A, wires %04b",
+          asserts[0], seen));
+  endtask
 
-    note("port 1 back, then port 2 uses the same upstream wire");
+  virtual task body();
+    configure();
+    behind_stalled_writes();
+    consumed_without_credits();
+    queued_across_link_down();
+
+    note("port 1 back with its wires clear, then port 2 uses the same upstream wire");
     env.dll[1].enable_link = 1'b1;
     release_port(1);
+    expect_wires(seen, "after port 1 was released");
     intx(2, 3, 1'b1);
     intx(2, 3, 1'b0);
-    check(asserts[0] == 1 && deasserts[0] == 1 && seen == 4'h0, $sformatf(
+    check(asserts[0] == 2 && deasserts[0] == 2 && seen == 4'h0, $sformatf(
           "wire A after port 2 alone: %0d asserts, %0d deasserts, wires %04b",
           asserts[0],
           deasserts[0],
@@ -871,6 +1067,13 @@ class qps_test_msi_events extends qps_directed_test;
     link_cycle(port);
     expect_msi(port, 0, "with Bus Master Enable clear");
     write_bridge(port, REG_COMMAND, 32'h0000_0006);
+
+    note("link change with Bus Master Enable of the upstream bridge clear");
+    write_bridge(0, REG_COMMAND, 32'h0000_0002);
+    clear_link_event(port);
+    link_cycle(port);
+    expect_msi(port, 0, "with Bus Master Enable of the upstream bridge clear");
+    write_bridge(0, REG_COMMAND, 32'h0000_0006);
     slot_enables(port, 1'b0, 1'b0);
     clear_link_event(port);
     settle();
