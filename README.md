@@ -158,6 +158,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
 | Configuration write under traffic | weakness | The model accepts either value for a TLP received between a configuration write and its completion only when both values forward it, so `bus_reprogram` moves windows and bus ranges only between ports, and `random_events` reprograms them only once traffic has settled. |
+| Interrupts and configuration writes | weakness | The model applies a configuration write to the interrupt state from the cycle its request is received, and clears a port's INTx wires from its Link Disable or Secondary Bus Reset write on. A link event between such a write and its completion, or a wire of a port that loses its devices' INTx at Link Disable and gains its bridge's own INTA from the link change, can legally give messages the model does not accept, so `intx_aggregate` keeps those cases apart. The specification does not say whether Link Disable clears the wires when the write takes effect or when the link goes down. |
 | Ordering cover point | gap | No configuration-write completion of the switch passing posted TLPs was seen in the random tests. |
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | `make coverage` | target not measured | The coverage builds and runs have not completed, so no line or branch figure exists, and the target is not in CI. A probe with `smoke` alone (storage, seed 1) gave 85.9 percent of lines and 75.2 percent of branches. The testbench and RTL contain no SystemVerilog cover points, so that part of the target is missed. |
