@@ -190,6 +190,11 @@ token through ``qps_ingress_track``, and hands the payload to
 ``qps_ingress_pack``, which realigns it past the header and offers whole lines
 to the buffer, at most one per cycle.
 
+A TLP whose nullified eop is already in stages 1 to 5 when its sop reaches
+stage 5 takes no entry and no line, because it would hold an entry beyond the
+credits until its disposal. A nullified TLP of up to five beats without
+gaps is therefore never stored.
+
 Only the stage valids, the TLP framing state, the credit counters and the
 queue pointers are reset. Beat data, header copies, the header RAM write data
 and the slot contents of the tail queue are flops without reset, loaded only

@@ -467,6 +467,29 @@ module qps_ingress
 
   assign poison_hit = PORT != 0 && poison_drop && info5.poisoned && info5.cls == QPS_CLS_P;
 
+  // Find a nullified eop already in the pipeline behind the sop in stage 5
+  logic nullify_ahead;
+
+  always_comb begin
+    logic found;
+    found = s5.eop;
+    nullify_ahead = s5.eop && s5.nullify;
+    if (!found && s4.valid && s4.eop) begin
+      found = 1'b1;
+      nullify_ahead = s4.nullify;
+    end
+    if (!found && s3.valid && s3.eop) begin
+      found = 1'b1;
+      nullify_ahead = s3.nullify;
+    end
+    if (!found && s2.valid && s2.eop) begin
+      found = 1'b1;
+      nullify_ahead = s2.nullify;
+    end
+    if (!found && s1.valid && s1.eop) nullify_ahead = s1.nullify;
+  end
+
+  // Store nothing for a TLP already known to be nullified, so it takes no entry
   always_comb begin
     route_forward = route_rsp.target == QPS_TGT_EGRESS && route_rsp.egress_mask != '0;
     route_mask = route_rsp.egress_mask;
@@ -479,7 +502,7 @@ module qps_ingress
     else if (poison_hit) fresh.reason = QPS_RSN_POISONED;
     else if (route_rsp.target == QPS_TGT_DROP) fresh.reason = route_rsp.reason;
     else fresh.reason = QPS_RSN_OVERFLOW;
-    if (!fresh.primary) begin
+    if (!fresh.primary && !nullify_ahead) begin
       if (route_forward || route_rsp.target == QPS_TGT_UR
           || route_rsp.target == QPS_TGT_CONFIG) begin
         fresh.stored = alloc_ok;
