@@ -172,6 +172,9 @@ Port state
 
 ``port_open`` allows an egress to transmit and the routing of tokens toward
 the port. ``contain_drop`` makes an ingress drop everything it receives.
+``poison_drop``, ``overflow_close`` and ``malformed_close`` give an ingress
+the trigger enables of its port (POISON_EN with POISON_ARM, OVERFLOW_EN and
+MALFORMED_EN), so it can close itself before ``contain_drop`` arrives.
 ``fc_enable`` allows an ingress to raise ``fc_valid``. ``quiescent`` says an
 ingress holds no entry or line, and ``drained`` says a closed egress holds
 no token. After a close, ``fc_enable`` rises at least three cycles after the
@@ -194,6 +197,25 @@ A TLP whose nullified eop is already in stages 1 to 5 when its sop reaches
 stage 5 takes no entry and no line, because it would hold an entry beyond the
 credits until its disposal. A nullified TLP of up to five beats without
 gaps is therefore never stored.
+
+Containment on a receive trigger
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A trigger TLP is known at its tail in stage 5, and its record reaches
+``qps_contain`` in the next cycle, which raises ``contain_drop`` one cycle
+later. The TLPs received meanwhile must still be dropped as CONTAINED, so the
+ingress closes itself. When it writes a MALFORMED, TRUNCATED, OVERFLOW or
+armed POISONED record on a downstream port whose matching enable is set, it
+sets ``closing`` from the next cycle. While ``closing`` is set, every header
+copy that moves between stages and every sop in stage 5 is marked contained,
+and so is every new sop in stage 1. Because the pipeline keeps order, exactly
+the TLPs whose sop followed the trigger are marked. ``closing`` falls once
+``contain_drop`` is high.
+
+If ``contain_drop`` does not follow within four cycles, ``closing`` falls
+anyway. That happens only when a write to QPS_CTN_CTL clears the enable in
+the trigger cycle, and the TLPs received in those cycles are then dropped as
+CONTAINED on a port that stays open.
 
 Only the stage valids, the TLP framing state, the credit counters and the
 queue pointers are reset. Beat data, header copies, the header RAM write data

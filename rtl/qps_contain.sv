@@ -49,8 +49,10 @@ module qps_contain
     input  logic [NPORTS-1:0][           4:0]    report_enable,
     output logic [NPORTS-1:0][QPS_STATUS_EVENTS-1:0] status_event,
 
-    // Armed poisoned-write trigger of each port
+    // Receive triggers enabled on each port
     output logic [NPORTS-1:0] poison_drop,
+    output logic [NPORTS-1:0] overflow_close,
+    output logic [NPORTS-1:0] malformed_close,
 
     // Hot reset of the switch after an upstream link-down, and of the bridges until link-up
     output logic switch_reset,
@@ -293,7 +295,9 @@ module qps_contain
         .msg_new(msg_new[p]),
         .severity(severity[p]),
         .error_detected(error_detected[p]),
-        .poison_drop(poison_drop[p])
+        .poison_drop(poison_drop[p]),
+        .overflow_close(overflow_close[p]),
+        .malformed_close(malformed_close[p])
     );
   end
 

@@ -55,7 +55,9 @@ module qps_contain_port
     output logic [  KINDS-1:0] msg_new,
     output logic [2*KINDS-1:0] severity,
     output logic [        3:0] error_detected,
-    output logic               poison_drop
+    output logic               poison_drop,
+    output logic               overflow_close,
+    output logic               malformed_close
 );
 
   localparam bit DOWN = PORT != 0;
@@ -270,6 +272,8 @@ module qps_contain_port
   assign link_disable = DOWN && (link_disable_req || contained || disable_hold);
   assign hot_reset = DOWN && (secondary_reset || hot_reset_req);
   assign poison_drop = control[1] && control[CTL_POISON_ARM];
+  assign overflow_close = DOWN && control[2];
+  assign malformed_close = DOWN && control[3];
 
   // Align link events with the records
   always_ff @(posedge clk or negedge rst_n) begin

@@ -81,8 +81,10 @@ module qps_ingress
     output cfg_req_t cfg_req,
     output log_rec_t log_rec,
 
-    // Armed poisoned-write trigger of this port
-    input logic poison_drop
+    // Containment triggers enabled on this port
+    input logic poison_drop,
+    input logic overflow_close,
+    input logic malformed_close
 );
 
   localparam int unsigned BEAT_DW = WIDTH / 32;
@@ -209,13 +211,14 @@ module qps_ingress
   beat_t s0;
   logic s0_contained;
   logic [INDEX_W-1:0] s0_index;
+  logic closing;
 
   always_comb begin
     accept = rx_valid && fc_valid;
     s0 = '0;
     s0.dwords = rx_dwords;
     s0.cut_reason = QPS_RSN_TRUNCATED;
-    s0_contained = contain_drop;
+    s0_contained = contain_drop || closing;
     s0_index = rx_sop ? '0 : index;
     if (accept && rx_sop) begin
       s0.valid = 1'b1;
@@ -310,7 +313,7 @@ module qps_ingress
     decode.digest = qps_hdr_td(hdr);
     decode.poisoned = qps_hdr_ep(hdr) && qps_hdr_has_data(hdr);
     decode.malformed = header_malformed(hdr, snap[PORT].max_payload);
-    decode.contained = s1_contained;
+    decode.contained = s1_contained || closing;
     decode.overflow = 1'b0;
     decode.expect_dw = (qps_hdr_is_4dw(hdr) ? TOTAL_W'(4) : TOTAL_W'(3)) + TOTAL_W'(payload_dw) +
         TOTAL_W'(qps_hdr_td(hdr));
@@ -369,7 +372,10 @@ module qps_ingress
   end
 
   always_ff @(posedge clk) begin
-    if (s2.valid && s2.sop) info3 <= info2;
+    if (s2.valid && s2.sop) begin
+      info3 <= info2;
+      info3.contained <= info2.contained || closing;
+    end
   end
 
   always_comb begin
@@ -419,6 +425,7 @@ module qps_ingress
     if (s3.valid && s3.sop) begin
       info4 <= info3;
       info4.overflow <= over3;
+      info4.contained <= info3.contained || closing;
     end
   end
 
@@ -432,7 +439,10 @@ module qps_ingress
   end
 
   always_ff @(posedge clk) begin
-    if (s4.valid && s4.sop) info5 <= info4;
+    if (s4.valid && s4.sop) begin
+      info5 <= info4;
+      info5.contained <= info4.contained || closing;
+    end
   end
 
   // Carry beat data beside the stage valids
@@ -462,10 +472,13 @@ module qps_ingress
   logic route_forward;
   logic [QPS_MAX_PORTS-1:0] route_mask;
 
-  // Drop a poisoned posted write while the port's poisoned trigger is armed
+  // Drop a poisoned memory write while the port's poisoned trigger is armed
   logic poison_hit;
+  logic contained5;
 
-  assign poison_hit = PORT != 0 && poison_drop && info5.poisoned && info5.cls == QPS_CLS_P;
+  assign poison_hit = PORT != 0 && poison_drop && info5.poisoned
+      && qps_hdr_type(info5.hdr) == 5'b00000;
+  assign contained5 = info5.contained || closing;
 
   // Find a nullified eop already in the pipeline behind the sop in stage 5
   logic nullify_ahead;
@@ -495,8 +508,9 @@ module qps_ingress
     route_mask = route_rsp.egress_mask;
     fresh = '0;
     fresh.info = info5;
-    fresh.primary = info5.contained || info5.malformed || info5.overflow || poison_hit;
-    if (info5.contained) fresh.reason = QPS_RSN_CONTAINED;
+    fresh.info.contained = contained5;
+    fresh.primary = contained5 || info5.malformed || info5.overflow || poison_hit;
+    if (contained5) fresh.reason = QPS_RSN_CONTAINED;
     else if (info5.malformed) fresh.reason = QPS_RSN_MALFORMED;
     else if (info5.overflow) fresh.reason = QPS_RSN_OVERFLOW;
     else if (poison_hit) fresh.reason = QPS_RSN_POISONED;
@@ -601,6 +615,39 @@ module qps_ingress
         else if (tlp5.consume) tail_record = 1'b0;
         else tail_reason = tlp5.reason;
       end
+    end
+  end
+
+  // Close the port from an enabled trigger at the tail until containment takes over
+  logic trigger_tail;
+  logic [1:0] closing_wait;
+
+  always_comb begin
+    trigger_tail = 1'b0;
+    if (PORT != 0 && tail_record) begin
+      case (tail_reason)
+        QPS_RSN_MALFORMED, QPS_RSN_TRUNCATED: trigger_tail = malformed_close;
+        QPS_RSN_OVERFLOW: trigger_tail = overflow_close;
+        QPS_RSN_POISONED:
+        trigger_tail = poison_drop && qps_hdr_type(tlp5.info.hdr) == 5'b00000
+            && qps_hdr_has_data(tlp5.info.hdr);
+        default: ;
+      endcase
+    end
+  end
+
+  // Give up when contain_drop does not follow, which only a write to the trigger enables in
+  // the trigger cycle can cause. Otherwise the port would drop everything while it stays open.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closing <= 1'b0;
+      closing_wait <= '0;
+    end else if (trigger_tail && !contain_drop) begin
+      closing <= 1'b1;
+      closing_wait <= '0;
+    end else if (closing) begin
+      closing_wait <= closing_wait + 1'b1;
+      if (contain_drop || closing_wait == '1) closing <= 1'b0;
     end
   end
 
@@ -829,7 +876,7 @@ module qps_ingress
     if (!rst_n) quiescent <= 1'b0;
     else
       quiescent <= store_ready && store_empty && track_empty && pack_empty && lines_out == '0
-          && !in_tlp && !s1.valid && !s2.valid && !s3.valid && !s4.valid && !s5.valid;
+          && !in_tlp && !closing && !s1.valid && !s2.valid && !s3.valid && !s4.valid && !s5.valid;
   end
 
 `ifndef SYNTHESIS

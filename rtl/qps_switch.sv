@@ -144,6 +144,8 @@ module qps_switch
   logic              [      NPORTS-1:0][4:0] report_enable;
   logic              [      NPORTS-1:0]      system_error_rx;
   logic              [      NPORTS-1:0]      poison_drop;
+  logic              [      NPORTS-1:0]      overflow_close;
+  logic              [      NPORTS-1:0]      malformed_close;
   logic                                      switch_reset;
   logic                                      bridge_reset;
   logic              [      NPORTS-1:0]      fc_limit_valid_vec;
@@ -288,7 +290,9 @@ module qps_switch
         .gen_req(ingress_gen[p]),
         .cfg_req(cfg_req[p]),
         .log_rec(ingress_log[p]),
-        .poison_drop(poison_drop[p])
+        .poison_drop(poison_drop[p]),
+        .overflow_close(overflow_close[p]),
+        .malformed_close(malformed_close[p])
     );
 
     logic [WIDTH-1:0] egress_data;
@@ -448,6 +452,8 @@ module qps_switch
       .report_enable(report_enable),
       .status_event(status_event),
       .poison_drop(poison_drop),
+      .overflow_close(overflow_close),
+      .malformed_close(malformed_close),
       .switch_reset(switch_reset),
       .bridge_reset(bridge_reset)
   );

@@ -39,6 +39,7 @@ module qps_tb_ingress_unit
   qps_fc_t fc_adv;
   logic fc_enable;
   logic contain_drop;
+  logic self_close;
   logic quiescent;
   qps_snap_t snap;
   qps_route_req_t route_req;
@@ -99,7 +100,9 @@ module qps_tb_ingress_unit
       .gen_req(gen_req),
       .cfg_req(cfg_req),
       .log_rec(log_rec),
-      .poison_drop(1'b0)
+      .poison_drop(1'b0),
+      .overflow_close(1'b0),
+      .malformed_close(self_close)
   );
 
   // Random numbers of this harness
@@ -134,6 +137,7 @@ module qps_tb_ingress_unit
   int seen_nullified_tail;
   int seen_cfg;
   int seen_ur;
+  int seen_self_close;
 
   task automatic check(bit ok, string what);
     if (ok) passed++;
@@ -464,6 +468,8 @@ module qps_tb_ingress_unit
 
   // Sender and the receive rules of the port
   logic contain_drop_next;
+  bit   closed_model;
+  int   release_at;
   tlp_c cur;
   int   cur_beat;
   int   cur_beats;
@@ -542,13 +548,14 @@ module qps_tb_ingress_unit
     // Receive rules as the port applies them
     if (valid && sop) begin
       model_tlp = cur;
-      cur.contained_sop = contain_drop_next;
+      cur.contained_sop = contain_drop_next || closed_model;
       model_in_tlp = !eop;
       model_discard = 1'b0;
       model_gap = 0;
       if (eop) begin
         cur.end_nullified = nullify;
         cur.sent_done = 1'b1;
+        close_after(cur);
       end
     end else if (model_in_tlp) begin
       if (valid) begin
@@ -561,9 +568,11 @@ module qps_tb_ingress_unit
           model_tlp.end_nullified = nullify;
           model_tlp.sent_done = 1'b1;
           model_in_tlp = 1'b0;
+          close_after(model_tlp);
         end
       end else if (contain_drop_next || model_gap == GAP_LIMIT) begin
         cut_tlp(model_tlp, contain_drop_next ? QPS_RSN_CONTAINED : QPS_RSN_TRUNCATED);
+        close_after(model_tlp);
         model_in_tlp  = 1'b0;
         model_discard = 1'b1;
       end else begin
@@ -580,6 +589,17 @@ module qps_tb_ingress_unit
     rx_data <= data;
     rx_dwords <= QPS_DWORDS_W'(dwords);
     contain_drop <= contain_drop_next;
+  endtask
+
+  // Close the port model after the eop or gap-limit cycle of a TLP that the port drops as
+  // MALFORMED or TRUNCATED, while its malformed trigger is enabled
+  task automatic close_after(tlp_c t);
+    bit malformed;
+    if (PORT == 0 || !self_close || contain_drop_next || closed_model) return;
+    if (t.contained_sop || t.end_nullified || t.overflow) return;
+    if (t.cut) malformed = t.cut_reason == QPS_RSN_TRUNCATED;
+    else malformed = t.hdr_bad || t.len_bad;
+    if (malformed) closed_model = 1'b1;
   endtask
 
   task automatic cut_tlp(tlp_c t, qps_reason_e reason);
@@ -816,8 +836,23 @@ module qps_tb_ingress_unit
           end
         end
         if (int'(log_rec.reason) < QPS_REASONS) seen_reason[log_rec.reason]++;
+
+        // Latch containment from the record, as the containment unit does
+        if (PORT != 0 && self_close && !contain_drop_next && (log_rec.reason == QPS_RSN_MALFORMED
+            || log_rec.reason == QPS_RSN_TRUNCATED)) begin
+          check(closed_model, "malformed record without a trigger in the model");
+          contain_drop_next = 1'b1;
+          release_at = cycle + int'(urange(20, 60));
+          seen_self_close++;
+        end
         check(found, $sformatf(
               "unexpected record reason %0d id %0d", log_rec.reason, qps_hdr_dw1_id(log_rec.hdr)));
+      end
+
+      // Release a port contained by its own trigger
+      if (self_close && contain_drop_next && cycle >= release_at) begin
+        contain_drop_next = 1'b0;
+        closed_model = 1'b0;
       end
 
       // Enqueued tokens
@@ -1218,6 +1253,9 @@ module qps_tb_ingress_unit
     fc_enable = 1'b1;
     contain_drop_next = 1'b0;
     contain_drop = 1'b0;
+    self_close = 1'b0;
+    closed_model = 1'b0;
+    release_at = 0;
     link_up = 1'b1;
     pool_low = 1'b0;
     force_forward = 1'b0;
@@ -1303,6 +1341,22 @@ module qps_tb_ingress_unit
       end
     join
     drain("containment");
+
+    // Containment from malformed and truncated TLPs of the port itself
+    $display("[%s] containment on the port's own triggers", NAME);
+    self_close = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      tlp_c t;
+      t = make_tlp(0, 1'b0);
+      if (t.bytes.size() > BEAT_BYTES) t.truncate = 1'b1;
+      t.nullify = 1'b0;
+      send_q.push_back(t);
+      traffic(60, 1'b1);
+    end
+    while (send_q.size() > 0 || sending || contain_drop_next || closed_model) @(posedge clk);
+    self_close = 1'b0;
+    drain("own triggers");
+    check(PORT == 0 || seen_self_close > 0, "run reached containment on the port's own triggers");
 
     // Credit restart on fc_enable
     $display("[%s] fc_enable restart", NAME);

@@ -114,7 +114,7 @@ cache, while a `make mutants` run shared the machine (load average 9 to 12).
 Most of it is the C++ compile of the testbench classes of the egress and
 ingress unit testbenches (one file of the egress testbench alone needs more
 than 14 minutes of CPU at `-Os`) and the storage `random_events` run on
-seed 3, which runs into its cycle watchdog after about ten minutes. `make
+seed 3, which then ran into its cycle watchdog after about ten minutes. `make
 mutants` took 2,148 s in a second clone at the same time, most of it in the
 seven egress rows, whose testbench class file is recompiled for every row.
 `make formal` took 38 s, and `make lint` and `make elab` about a minute each. The
@@ -147,8 +147,8 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 |---|---|---|
 | Transmit gaps: `throughput`, `slow_drive`, `throughput_pool_drained` (storage), `random` (both, seeds 1 to 3), `random_events` (both), `credit_wrap`, `nullify_cut_through`, `reset`, `reset_mid_traffic` (both), `hot_reset_mid_traffic`, `nullify_stalled_window`, `truncated_tlp` (storage) | failing test | Transmit valid drops between sop and eop of TLPs whose source is good, on x4-to-x8 and x8-to-x8 paths. Traces put it on egress line reads that lose their bank to a write of the same cycle, because writes have priority, so the egress line buffer runs dry. A start threshold derived from the source's negotiated rate and a deeper x8 line buffer were designed but are not in the RTL, because the egress unit testbench failed with them. The throughput targets are met. |
 | INTx aggregation at the top level | not built | Assert_INTx and Deassert_INTx messages are flagged by routing and the upstream egress has an INTx event output wired to the configuration unit, but the egress does not yet consume the messages, so a drive's message is forwarded upstream unchanged. `intx_aggregate` and `intx_behind_credits` (both builds) fail on it, and SR-4 is covered by the configuration unit testbench only. |
-| `random_events` (storage seed 1 and the runs above) | failing test | A TLP whose sop follows the eop of a malformed TLP on a downstream port is forwarded instead of dropped as CONTAINED, up to 7 cycles after the trigger. |
-| `random_events` (storage seed 3) | failing test | After port 2 is released the test stops making progress until its cycle watchdog ends it at cycle 4,000,000, about ten minutes of wall time. The cause of the stall is not found. |
+| `random_events` (accelerator, seeds 1 to 3) | failing test | Besides the transmit gaps, these runs dropped a TLP whose sop follows the eop of a malformed TLP too late, up to 7 cycles after the trigger. The ingress now closes itself from the trigger, which removed that error from the storage runs, but the accelerator runs have not been rerun to the end with the change. |
+| `random_events` (storage) | failing test | Seed 1: the egress stall check wants the port closed no earlier than 400 cycles after the test stops the drive, but a TLP already queued toward the port under backpressure starts the stall timer earlier, so the port closed 2 and 16 cycles before that bound, which is stricter than the specification. Seed 2: the first buffer status read returns 41 free plus 1,057 allocated lines, one configuration read completion is unexpected, and a surprise link-down after Link Disable latches no containment (also seen before the ingress change). Seed 3: the record counters of bridges 2 and 3 read at the end are higher than the model predicts. None of these is isolated. The seed 3 stall after the release of port 2 that ran into the cycle watchdog is no longer seen, but its root cause was not traced. |
 | `close_reopen_pulse` (accelerator) | failing test | Link Disable set and cleared back to back with reads waiting reopens the port before its egress has drained, which the egress assertion reports. |
 | `closed_port_bad_tails`, `link_down_reads` (both) | failing test | A second surprise link-down after a Link Disable cycle latches no containment, and one of 16 reads after a reopen gets no completion. Neither is isolated between test, model and RTL. |
 | `containment_figures`, `broadcast_slot_empty` (accelerator) | failing test | A record counter or log register read at the end differs from the model. Not isolated. The containment figures themselves are met. |
