@@ -51,10 +51,7 @@ module qps_ingress
 
     // Routing
     output route_req_t route_req,
-    // verilator lint_off UNUSEDSIGNAL
-    // A broadcast is seen in the egress mask, so its flag is not read.
     input  route_rsp_t route_rsp,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Order queues
     output enq_t          enq,
@@ -545,7 +542,8 @@ module qps_ingress
     push_token.relaxed = qps_hdr_ro(info5.hdr);
     push_token.id_based = qps_hdr_ido(info5.hdr) && ((info5.cls == QPS_CLS_CPL) ?
         snap[PORT].ido_cpl_enable : snap[PORT].ido_req_enable);
-    push_token.shared = (route_mask & (route_mask - 1'b1)) != '0;
+    // Mark every broadcast shared, so a closing egress discards it without a record
+    push_token.shared = (route_mask & (route_mask - 1'b1)) != '0 || route_rsp.broadcast;
     push_token.intx = route_rsp.intx;
     push_token.id_hash = qps_id_hash(qps_hdr_dw1_id(info5.hdr));
   end

@@ -151,7 +151,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | `random_events` (storage) | failing test | Seed 1: the egress stall check wants the port closed no earlier than 400 cycles after the test stops the drive, but a TLP already queued toward the port under backpressure starts the stall timer earlier, so the port closed 2 and 16 cycles before that bound, which is stricter than the specification. Seed 2: the first buffer status read returns 41 free plus 1,057 allocated lines, one configuration read completion is unexpected, and a surprise link-down after Link Disable latches no containment (also seen before the ingress change). Seed 3: the record counters of bridges 2 and 3 read at the end are higher than the model predicts. None of these is isolated. The seed 3 stall after the release of port 2 that ran into the cycle watchdog is no longer seen, but its root cause was not traced. |
 | `close_reopen_pulse` (accelerator) | failing test | Link Disable set and cleared back to back with reads waiting reopens the port before its egress has drained, which the egress assertion reports. |
 | `closed_port_bad_tails`, `link_down_reads` (both) | failing test | A second surprise link-down after a Link Disable cycle latches no containment, and one of 16 reads after a reopen gets no completion. Neither is isolated between test, model and RTL. |
-| `containment_figures`, `broadcast_slot_empty` (accelerator) | failing test | A record counter or log register read at the end differs from the model. Not isolated. The containment figures themselves are met. |
+| `containment_figures` (accelerator) | failing test | A record counter or log register read at the end differs from the model. Not isolated. The containment figures themselves are met. |
 | `bus_reprogram` (storage) | failing test | A completion left port 2 after a later completion of its path while bridge 1's subordinate range was widened over bridge 2's. Not isolated between switch and scoreboard. |
 | `config_regs` (storage) | failing test | The model expects Assert_INTC for a bridge's own INTA only after the completion of the enabling write, but the specification lets it leave as soon as the write takes effect. |
 | Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until they are disposed of. A run of such TLPs faster than their disposal, while the partner uses every credit, could leave a TLP within credits without an entry, and it would be dropped as OVERFLOW. No test sends such a run. This follows from the cause of the former seed 2 failure of the ingress unit testbench, where three nullified posted TLPs held entries at once. |
