@@ -147,8 +147,8 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 |---|---|---|
 | Transmit gaps: `throughput`, `slow_drive`, `throughput_pool_drained` (storage), `random` (both, seeds 1 to 3), `random_events` (both), `credit_wrap`, `nullify_cut_through`, `reset`, `reset_mid_traffic` (both), `hot_reset_mid_traffic`, `nullify_stalled_window`, `truncated_tlp` (storage) | failing test | Transmit valid drops between sop and eop of TLPs whose source is good, on x4-to-x8 and x8-to-x8 paths. Traces put it on egress line reads that lose their bank to a write of the same cycle, because writes have priority, so the egress line buffer runs dry. A start threshold derived from the source's negotiated rate and a deeper x8 line buffer were designed but are not in the RTL, because the egress unit testbench failed with them. The throughput targets are met. |
 | INTx aggregation at the top level | not built | Assert_INTx and Deassert_INTx messages are flagged by routing and the upstream egress has an INTx event output wired to the configuration unit, but the egress does not yet consume the messages, so a drive's message is forwarded upstream unchanged. `intx_aggregate` and `intx_behind_credits` (both builds) fail on it, and SR-4 is covered by the configuration unit testbench only. |
-| `random_events` (accelerator, seeds 1 to 3) | failing test | Besides the transmit gaps, these runs dropped a TLP whose sop follows the eop of a malformed TLP too late, up to 7 cycles after the trigger. The ingress now closes itself from the trigger, which removed that error from the storage runs, but the accelerator runs have not been rerun to the end with the change. |
-| `random_events` (storage) | failing test | Seed 1: the egress stall check wants the port closed no earlier than 400 cycles after the test stops the drive, but a TLP already queued toward the port under backpressure starts the stall timer earlier, so the port closed 2 and 16 cycles before that bound, which is stricter than the specification. Seed 2: the first buffer status read returns 41 free plus 1,057 allocated lines, one configuration read completion is unexpected, and a surprise link-down after Link Disable latches no containment (also seen before the ingress change). Seed 3: the record counters of bridges 2 and 3 read at the end are higher than the model predicts. None of these is isolated. Seed 3 now ends at cycle 69,035. Before the ingress change it stopped making progress (until the cycle watchdog) soon after port 3 was contained at cycle 31,177 by a malformed TLP whose followers were still forwarded, and the last message of its plain log (port 2 released near cycle 21,227) was only where output buffering stopped. The mechanism of that stall was not traced, and with the change the run takes another course, so it is not shown to be gone. |
+| `random_events` (accelerator, seeds 1 to 3) | failing test | Besides the transmit gaps, seed 1 stops after a malformed TLP contains port 1, because the test waits without bound for the port model to send requests it queued behind the malformed TLP, and those wait for the link that only the release brings back. Seed 2 reads a wrong buffer status at its start and did not finish within the 900 s limit on a loaded machine. Seed 3 meets the stall bound of storage seed 1 and two end-of-test register reads that differ from the model. The late CONTAINED drop is not seen in these runs. |
+| `random_events` (storage) | failing test | Seed 1: the egress stall check wants the port closed no earlier than 400 cycles after the test stops the drive, but a TLP already queued toward the port under backpressure starts the stall timer earlier, so the port closed 2 and 16 cycles before that bound, which is stricter than the specification. Seed 2: the first buffer status read returns 41 free plus 1,057 allocated lines, one configuration read completion is unexpected, and a surprise link-down after Link Disable latches no containment (also seen before the ingress change). Seed 3: the record counters of bridges 2 and 3 read at the end are higher than the model predicts. None of these is isolated. Seed 3 now ends at cycle 69,035. Before the ingress change it stopped making progress (until the cycle watchdog) soon after port 3 was contained at cycle 31,177 by a malformed TLP whose followers were still forwarded, and the last message of its plain log (port 2 released near cycle 21,227) was only where output buffering stopped. That stop is most likely the deadlock of the malformed event described for the accelerator seed 1 run, which this run no longer meets. |
 | `close_reopen_pulse` (accelerator) | failing test | Link Disable set and cleared back to back with reads waiting reopens the port before its egress has drained, which the egress assertion reports. |
 | `closed_port_bad_tails`, `link_down_reads` (both) | failing test | A second surprise link-down after a Link Disable cycle latches no containment, and one of 16 reads after a reopen gets no completion. Neither is isolated between test, model and RTL. |
 | `containment_figures` (accelerator) | failing test | A record counter or log register read at the end differs from the model. Not isolated. The containment figures themselves are met. |
