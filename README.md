@@ -114,7 +114,7 @@ cache, while a `make mutants` run shared the machine (load average 9 to 12).
 Most of it is the C++ compile of the testbench classes of the egress and
 ingress unit testbenches (one file of the egress testbench alone needs more
 than 14 minutes of CPU at `-Os`) and the storage `random_events` run on
-seed 3, which runs into its cycle watchdog after about ten minutes. `make
+seed 3, which then ran into its cycle watchdog after about ten minutes. `make
 mutants` took 2,148 s in a second clone at the same time, most of it in the
 seven egress rows, whose testbench class file is recompiled for every row.
 `make formal` took 38 s, and `make lint` and `make elab` about a minute each. The
@@ -147,13 +147,12 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 |---|---|---|
 | Transmit gaps: `throughput`, `slow_drive`, `throughput_pool_drained` (storage), `random` (both, seeds 1 to 3), `random_events` (both), `credit_wrap`, `nullify_cut_through`, `reset`, `reset_mid_traffic` (both), `hot_reset_mid_traffic`, `nullify_stalled_window`, `truncated_tlp` (storage) | failing test | Transmit valid drops between sop and eop of TLPs whose source is good, on x4-to-x8 and x8-to-x8 paths. Traces put it on egress line reads that lose their bank to a write of the same cycle, because writes have priority, so the egress line buffer runs dry. A start threshold derived from the source's negotiated rate and a deeper x8 line buffer were designed but are not in the RTL, because the egress unit testbench failed with them. The throughput targets are met. |
 | INTx aggregation at the top level | not built | Assert_INTx and Deassert_INTx messages are flagged by routing and the upstream egress has an INTx event output wired to the configuration unit, but the egress does not yet consume the messages, so a drive's message is forwarded upstream unchanged. `intx_aggregate` and `intx_behind_credits` (both builds) fail on it. They cover swizzling, the OR with the bridges' own INTA, clearing by Link Disable, Secondary Bus Reset, link-down, containment and hot reset, the order behind earlier writes, consumption without host credits, and SR-4. |
-| `random_events` (storage seed 1 and the runs above) | failing test | A TLP whose sop follows the eop of a malformed TLP on a downstream port is forwarded instead of dropped as CONTAINED, up to 7 cycles after the trigger. |
-| `random_events` (storage seed 3) | failing test | After port 2 is released the test stops making progress until its cycle watchdog ends it at cycle 4,000,000, about ten minutes of wall time. The cause of the stall is not found. |
+| `random_events` (accelerator, seeds 1 to 3) | failing test | Besides the transmit gaps, seed 1 stops after a malformed TLP contains port 1, because the test waits without bound for the port model to send requests it queued behind the malformed TLP, and those wait for the link that only the release brings back. Seed 2 reads a wrong buffer status at its start and did not finish within the 900 s limit on a loaded machine. Seed 3 meets the stall bound of storage seed 1 and two end-of-test register reads that differ from the model. The late CONTAINED drop is not seen in these runs. |
+| `random_events` (storage) | failing test | Seed 1: the egress stall check wants the port closed no earlier than 400 cycles after the test stops the drive, but a TLP already queued toward the port under backpressure starts the stall timer earlier, so the port closed 2 and 16 cycles before that bound, which is stricter than the specification. Seed 2: the first buffer status read returns 41 free plus 1,057 allocated lines, one configuration read completion is unexpected, and a surprise link-down after Link Disable latches no containment (also seen before the ingress change). Seed 3: the record counters of bridges 2 and 3 read at the end are higher than the model predicts. None of these is isolated. Seed 3 now ends at cycle 69,035. Before the ingress change it stopped making progress (until the cycle watchdog) soon after port 3 was contained at cycle 31,177 by a malformed TLP whose followers were still forwarded, and the last message of its plain log (port 2 released near cycle 21,227) was only where output buffering stopped. That stop is most likely the deadlock of the malformed event described for the accelerator seed 1 run, which this run no longer meets. |
 | `close_reopen_pulse` (accelerator) | failing test | Link Disable set and cleared back to back with reads waiting reopens the port before its egress has drained, which the egress assertion reports. |
 | `closed_port_bad_tails`, `link_down_reads` (both) | failing test | A second surprise link-down after a Link Disable cycle latches no containment, and one of 16 reads after a reopen gets no completion. Neither is isolated between test, model and RTL. |
 | `containment_figures` (accelerator) | failing test | A record counter or log register read at the end differs from the model. Not isolated. The containment figures themselves are met. |
-| `broadcast_slot_empty` (accelerator) | failing test | A broadcast queued at port 1 when Link Disable closes it gets a PORT_CLOSED record in bridge 1, which the specification forbids. With port 2 empty the broadcast has one target, the ingress marks only tokens of several targets as shared, and the egress suppresses the record of shared tokens only. The storage build passes because its broadcasts have three targets. |
-| Unit testbench `ingress`, seed 2 | failing test | The assertion that a class holds no more header-store entries than its header credits in use plus the spares fires on the storage upstream port. Seed 2 passed before the ingress data-register, pack-slot and credit-rule changes, and the cause is not found. Seeds 1 and 3 pass. |
+| Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until they are disposed of. A run of such TLPs faster than their disposal, while the partner uses every credit, could leave a TLP within credits without an entry, and it would be dropped as OVERFLOW. No test sends such a run. This follows from the cause of the former seed 2 failure of the ingress unit testbench, where three nullified posted TLPs held entries at once. |
 | Two triggers in one cycle on one port | not tested | Distinct triggers of one port cannot be aligned to one cycle from the port models, so `containment_two_ports` contains two ports in the same cycle instead. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
