@@ -62,8 +62,8 @@ fixes, and rows RF-1 to RF-8 from a review of the landed RTL and testbench.
    * - DR-9
      - After containment, credits of the new link restarted while TLPs of the old link still held entries and lines, so the new partner could overrun the header store.
      - serious
-     - A port reopens only when it holds nothing of its last link. link_disable or a low fc_valid holds the link down until then, and credits restart afterwards.
-     - Murphi model ``qps_path`` (close and reopen), containment unit testbench, top-level tests ``release_holding`` and ``reopen_old_credits``
+     - A port reopens only when it holds nothing of its last link. link_disable or a low fc_valid holds the link down until then, and credits restart afterwards. At link-up the port opens only after a cycle in which its egress held nothing, so requests that reached it while it was closed are answered before it opens.
+     - Murphi model ``qps_path`` (close and reopen), containment unit testbench, top-level tests ``release_holding``, ``reopen_old_credits`` and ``close_reopen_pulse``
    * - DR-10
      - rst_n under traffic left the links up with stale credit counters, so ports hung or overran credits afterwards.
      - serious

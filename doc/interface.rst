@@ -1112,8 +1112,13 @@ pick in the same cycle loses (the picked TLP is then nullified or delivered).
 When the port is released and holds nothing, dn_link_disable falls and
 dn_fc_valid rises in the same cycle (unless Link Disable or Secondary Bus
 Reset keeps the link off), with fc_adv at the initial credits of the port.
-The port is open again when link_up rises. A trigger in the cycle of the
-release write wins, and the port stays contained.
+The port is open again when link_up rises, or later if TLPs routed toward it
+while it was closed are still being answered or dropped then. It opens only
+after a cycle in which nothing was queued toward it, and each such TLP takes
+about one cycle. A TLP routed toward the port close to its
+link-up can therefore be answered as toward a closed port or forwarded on the
+new link, and a test must accept both. A trigger in the cycle of the release
+write wins, and the port stays contained.
 
 The release write takes effect like any configuration write, so CONTAINED
 reads 0 before its completion's sop beat is sent. The reopen does not wait
@@ -1124,8 +1129,9 @@ has left the switch, and a test must accept both orders.
 Closing a port
 --------------
 
-A downstream port is open when link_up and fc_valid are high and it is not
-contained. It is closed otherwise, and CLOSED in QPS_CTN_STS shows it. A port
+A downstream port is open when link_up and fc_valid are high, it is not
+contained, and it has opened after its last link-up as described under
+Containment. It is closed otherwise, and CLOSED in QPS_CTN_STS shows it. A port
 that closes without containment (a plain link-down, Link Disable, Secondary
 Bus Reset, or a surprise link-down with SURPRISE_EN clear) has its egress
 handled like that of a contained port, with three differences: its non-posted requests are answered

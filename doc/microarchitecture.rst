@@ -177,7 +177,12 @@ ingress holds no entry or line, and ``drained`` says a closed egress holds
 no token. After a close, ``fc_enable`` rises at least three cycles after the
 last close or release event, in a cycle after one in which the port was
 quiescent and drained, and only when its ``link_up`` and ``fc_limit_valid``
-have both been seen low since the close.
+have both been seen low since the close. ``port_open`` then rises with the
+registered ``link_up``, but only in a cycle after one in which the egress was
+drained, and stays high while the link is up. A token routed toward the port
+between ``fc_enable`` and link-up is therefore answered or dropped by the
+closed egress before the port opens. The containment unit registers
+``drained`` for this, because the egress derives it from ``port_open``.
 
 Ingress
 -------

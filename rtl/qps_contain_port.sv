@@ -146,6 +146,8 @@ module qps_contain_port
   logic      [         1:0] settle;
   logic                     disable_hold;
   logic                     disable_hold_next;
+  logic                     open_q;
+  logic                     drained_q;
 
   // Error status
   logic                     surprise_q;
@@ -206,8 +208,12 @@ module qps_contain_port
       link_up_q  <= 1'b0;
       link_clean <= 1'b0;
       stalled_q  <= 1'b0;
+      open_q     <= 1'b0;
+      drained_q  <= 1'b0;
     end else begin
       link_up_q <= link_up;
+      open_q <= port_open;
+      drained_q <= egress_drained;
       stalled_q <= egress_stalled;
       if (link_rise) link_clean <= controls_quiet;
       else if (link_up) link_clean <= link_clean && controls_quiet;
@@ -263,8 +269,11 @@ module qps_contain_port
     end
   end
 
-  // Drive the port state
-  assign port_open = link_up_q && !holding && !contained && !disable_hold && !switch_reset;
+  // Drive the port state. At link-up the port opens only after a cycle in which its egress held
+  // nothing, because a request that arrived after the close must be answered, not sent on the new
+  // link. The egress derives drained from port_open, so it is registered here to avoid a loop.
+  assign port_open = link_up_q && !holding && !contained && !disable_hold && !switch_reset &&
+      (open_q || drained_q);
   assign contain_drop = contained;
   assign fc_enable = !holding && !contained && !disable_hold && !switch_reset;
   assign link_disable = DOWN && (link_disable_req || contained || disable_hold);
@@ -478,6 +487,11 @@ module qps_contain_port
 
   assert property (@(posedge clk) disable iff (!rst_n) port_open |-> fc_enable && link_up_q)
   else $error("qps_contain_port %0d: open port without link", PORT);
+
+  assert property (@(posedge clk) disable iff (!rst_n) port_open && !open_q |-> $past(
+      egress_drained
+  ))
+  else $error("qps_contain_port %0d: opened while its egress still drained", PORT);
 
   assert property (@(posedge clk) disable iff (!rst_n) fc_enable && !$past(
       fc_enable

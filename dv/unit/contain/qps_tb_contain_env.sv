@@ -192,6 +192,8 @@ module qps_tb_contain_env
   bit                             prev_msg_valid;
   bit                             prev_msg_taken;
   bit                             prev_fc_enable [ NPORTS];
+  bit                             prev_port_open [ NPORTS];
+  bit                             prev_drained   [ NPORTS];
   int unsigned                    containments;
   int unsigned                    releases;
   int unsigned                    surprises;
@@ -304,6 +306,8 @@ module qps_tb_contain_env
       bridges[p].gone_prev = 1'b0;
       steady[p] = 0;
       prev_fc_enable[p] = 1'b0;
+      prev_port_open[p] = 1'b0;
+      prev_drained[p] = 1'b0;
       recent_records[p] = 0;
     end
     for (int unsigned i = 0; i < RECORDS; i++) held_valid[i] = 1'b0;
@@ -354,6 +358,12 @@ module qps_tb_contain_env
             "contained port %0d not held off", p));
       check(!port_open[p] || (b.link_q && fc_enable[p] && !switch_reset), $sformatf(
             "port %0d open without its link", p));
+
+      // Open at link-up only after a cycle with nothing queued, then stay open with the link
+      check(port_open[p] == (b.link_q && fc_enable[p] && !switch_reset &&
+                             (prev_port_open[p] || prev_drained[p])), $sformatf(
+            "port %0d open is %b with link %b, credits %b, drained before %b", p, port_open[p],
+            b.link_q, fc_enable[p], prev_drained[p]));
       check(
           hot_reset[p] == (down && (secondary_reset_q[p] || upstream_hold || secondary_reset_q[0])),
           $sformatf("hot_reset of port %0d", p));
@@ -836,6 +846,8 @@ module qps_tb_contain_env
         if (link_fell[p]) steady[p] = 0;
         if (switch_count != 0) steady[p] = 0;
         prev_fc_enable[p] = fc_enable[p];
+        prev_port_open[p] = port_open[p];
+        prev_drained[p] = egress_drained_q[p];
       end
       drive_next(cycle >= CYCLES);
     end
