@@ -132,6 +132,11 @@ An ingress issues ``gen_req`` for a request the switch answers with UR, at
 the tail, and only if the tail is good. The generator never refuses it.
 The configuration unit and the egresses use ``gen_req`` with a ready.
 ``passes_posted`` marks the completion of a configuration or I/O write.
+``bridge`` of an ingress request is the answering bridge that routing chose
+when the request was received, and the generator builds the Completer ID
+from it, so a Secondary Bus Number written in between cannot move the answer
+to another bridge. An egress request is answered by the bridge of its own
+port, and a local configuration access by the ID it was addressed to.
 
 Log records
 ~~~~~~~~~~~

@@ -237,7 +237,7 @@ module qps_config
       gen_fields.with_data <= !current.write;
       gen_fields.data <= current.write ? '0 : reply_data;
       gen_fields.passes_posted <= current.write;
-      gen_fields.bridge <= '0;
+      gen_fields.bridge <= current.bridge;
     end
   end
 

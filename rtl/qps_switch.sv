@@ -368,7 +368,6 @@ module qps_switch
   ) u_tlp_gen (
       .clk(clk),
       .rst_n(rst_n_datapath),
-      .snap(snap),
       .ingress_req(ingress_gen),
       .egress_req(egress_gen),
       .egress_ready(egress_gen_ready),

@@ -13,12 +13,8 @@ module qps_tlp_gen
     localparam int unsigned NPORTS = qps_num_ports(CFG),
     localparam int unsigned NSRC = NPORTS + 1
 ) (
-    input logic      clk,
-    input logic      rst_n,
-    // Only the secondary bus numbers are read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input qps_snap_t snap,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic clk,
+    input logic rst_n,
 
     // Completion requests
     input  gen_req_t ingress_req [NPORTS],
@@ -72,7 +68,6 @@ module qps_tlp_gen
   localparam logic [4:0] TYPE_FETCH_ADD = 5'b01100;
   localparam logic [4:0] TYPE_SWAP = 5'b01101;
   localparam logic [4:0] TYPE_CAS = 5'b01110;
-  localparam logic [4:0] TYPE_CFG1 = 5'b00101;
   localparam logic [4:0] TYPE_MSG_TO_RC = 5'b10000;
   localparam logic [4:0] TYPE_MSG_LOCAL = 5'b10100;
   localparam logic [7:0] CODE_ERR_COR = 8'h30;
@@ -92,13 +87,13 @@ module qps_tlp_gen
   // One completion to build
   typedef struct packed {
     origin_e                origin;
-    logic [QPS_PORT_W-1:0]  port;
     logic [QPS_PORT_W-1:0]  src;
     logic [QPS_ENTRY_W-1:0] entry;
     qps_cpl_status_e        status;
     logic                   with_data;
     logic [31:0]            data;
     logic                   passes_posted;
+    logic [QPS_PORT_W-1:0]  bridge;
   } job_t;
 
   // Entry tables per requester port
@@ -312,7 +307,6 @@ module qps_tlp_gen
   logic           [QPS_ID_HASH_W-1:0] cpl_id_hash;
   logic           [     STORE_AW-1:0] capture_cpl_entry;
   logic           [             15:0] capture_completer;
-  logic           [   QPS_PORT_W-1:0] capture_bridge;
   logic           [             15:0] capture_dw2_id;
 
   // Messages
@@ -365,24 +359,24 @@ module qps_tlp_gen
     always_comb begin
       intake_job[p] = '0;
       intake_job[p].origin = ORIGIN_INGRESS;
-      intake_job[p].port = QPS_PORT_W'(p);
       intake_job[p].src = ingress_head[p].src;
       intake_job[p].entry = ingress_head[p].entry;
       intake_job[p].status = ingress_head[p].status;
       intake_job[p].with_data = ingress_head[p].with_data;
       intake_job[p].data = ingress_head[p].data;
       intake_job[p].passes_posted = ingress_head[p].passes_posted;
+      intake_job[p].bridge = ingress_head[p].bridge;
       intake_valid[p] = !ingress_empty[p];
 
       intake_job[NPORTS+p] = '0;
       intake_job[NPORTS+p].origin = ORIGIN_EGRESS;
-      intake_job[NPORTS+p].port = QPS_PORT_W'(p);
       intake_job[NPORTS+p].src = egress_req[p].src;
       intake_job[NPORTS+p].entry = egress_req[p].entry;
       intake_job[NPORTS+p].status = egress_req[p].status;
       intake_job[NPORTS+p].with_data = egress_req[p].with_data;
       intake_job[NPORTS+p].data = egress_req[p].data;
       intake_job[NPORTS+p].passes_posted = egress_req[p].passes_posted;
+      intake_job[NPORTS+p].bridge = QPS_PORT_W'(p);
       intake_valid[NPORTS+p] = egress_req[p].valid;
     end
 
@@ -392,13 +386,13 @@ module qps_tlp_gen
   always_comb begin
     intake_job[CONFIG_INTAKE] = '0;
     intake_job[CONFIG_INTAKE].origin = ORIGIN_CONFIG;
-    intake_job[CONFIG_INTAKE].port = config_req.src;
     intake_job[CONFIG_INTAKE].src = config_req.src;
     intake_job[CONFIG_INTAKE].entry = config_req.entry;
     intake_job[CONFIG_INTAKE].status = config_req.status;
     intake_job[CONFIG_INTAKE].with_data = config_req.with_data;
     intake_job[CONFIG_INTAKE].data = config_req.data;
     intake_job[CONFIG_INTAKE].passes_posted = config_req.passes_posted;
+    intake_job[CONFIG_INTAKE].bridge = config_req.bridge;
     intake_valid[CONFIG_INTAKE] = config_req.valid;
   end
 
@@ -502,23 +496,12 @@ module qps_tlp_gen
     end
   end
 
-  // Name the completer. A Type 1 request to a downstream secondary bus that
-  // was refused for its device number is answered by that downstream bridge.
+  // Name the completer. Routing chose the answering bridge when the request was received, and
+  // a local configuration access is answered by the ID it was addressed to.
   assign capture_dw2_id = qps_hdr_dw(capture_hdr, 2) [31:16];
 
   always_comb begin
-    capture_bridge = capture_job.port;
-    if (capture_job.origin == ORIGIN_INGRESS && capture_job.port == '0 && qps_hdr_type(
-            capture_hdr
-        ) == TYPE_CFG1 && capture_dw2_id[15:8] != snap[0].sec_bus) begin
-      for (int k = NPORTS - 1; k >= 1; k--) begin
-        if (capture_dw2_id[15:8] == snap[k].sec_bus) capture_bridge = QPS_PORT_W'(unsigned'(k));
-      end
-    end
-  end
-
-  always_comb begin
-    capture_completer = bridge_id(bridge_bus[capture_bridge], capture_bridge);
+    capture_completer = bridge_id(bridge_bus[capture_job.bridge], capture_job.bridge);
     if (capture_job.origin == ORIGIN_CONFIG) capture_completer = capture_dw2_id;
   end
 

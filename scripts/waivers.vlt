@@ -8,5 +8,3 @@ lint_off -rule UNUSEDPARAM -file "*/qps_pkg.sv"
 // The upstream port has no link_disable or hot_reset pin, so index 0 of these per-port vectors is unused
 lint_off -rule UNUSEDSIGNAL -file "*/qps_switch.sv" -match "*'link_disable'*"
 lint_off -rule UNUSEDSIGNAL -file "*/qps_switch.sv" -match "*'hot_reset'*"
-// The generator derives the completer bridge of a configuration completion from the request's source and header
-lint_off -rule UNUSEDSIGNAL -file "*/qps_tlp_gen.sv" -match "*'config_req'*"

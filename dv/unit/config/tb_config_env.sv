@@ -660,7 +660,7 @@ module qps_tb_config_env
         check(
             gen_req.src == head.src && gen_req.entry == head.entry
               && gen_req.status == QPS_CPL_SC && gen_req.with_data == !head.write
-              && gen_req.passes_posted == head.write,
+              && gen_req.passes_posted == head.write && gen_req.bridge == head.bridge,
             $sformatf("completion fields for entry %0d", head.entry));
         check(seen == remote[dw], $sformatf("register %h forwarding", dw));
         if (head.write) begin

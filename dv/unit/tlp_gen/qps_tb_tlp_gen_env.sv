@@ -41,6 +41,7 @@ module qps_tb_tlp_gen_env
     bit              issued;
     int unsigned     origin;
     int unsigned     asker;
+    int unsigned     bridge;
     logic [127:0]    hdr;
     qps_cpl_status_e status;
     bit              with_data;
@@ -108,7 +109,6 @@ module qps_tb_tlp_gen_env
   // falling edge and they change just after the next rising edge, like flops.
   logic                              rst_n_q;
   logic                              dut_rst_n;
-  qps_snap_t                         snap_q;
   logic            [NPORTS-1:0][7:0] bridge_bus_q;
   qps_gen_req_t                      ingress_req_q     [     NPORTS];
   qps_gen_req_t                      egress_req_q      [     NPORTS];
@@ -123,7 +123,6 @@ module qps_tb_tlp_gen_env
   always @(posedge clk) begin
     #1;
     rst_n_q = rst_n;
-    snap_q = snap;
     bridge_bus_q = bridge_bus;
     ingress_req_q = ingress_req;
     egress_req_q = egress_req;
@@ -144,7 +143,6 @@ module qps_tb_tlp_gen_env
   ) u_dut (
       .clk(clk),
       .rst_n(dut_rst_n),
-      .snap(snap_q),
       .ingress_req(ingress_req_q),
       .egress_req(egress_req_q),
       .egress_ready(egress_ready),
@@ -199,6 +197,7 @@ module qps_tb_tlp_gen_env
     return (port == 0) ? {bridge_bus[0], 8'h00} : {bridge_bus[port], 5'(port - 1), 3'b000};
   endfunction
 
+  // Answering bridge as routing decides it when the request is received
   function automatic int unsigned ref_completer_port(request_t request);
     logic [7:0] bus = byte_of(request.hdr, 8);
     if (request.origin == 0 && request.asker == 0 && byte_of(
@@ -240,7 +239,7 @@ module qps_tb_tlp_gen_env
     bytes = bytes % 4096;
 
     if (request.origin == 2) completer = {b[8], b[9]};
-    else completer = ref_bridge_id(ref_completer_port(request));
+    else completer = ref_bridge_id(request.bridge);
 
     for (int unsigned i = 0; i < 16; i++) o[i] = 8'h00;
     o[0]  = {(request.with_data ? 3'b010 : 3'b000), (kind == 5'b00001 ? 5'b01011 : 5'b01010)};
@@ -299,7 +298,7 @@ module qps_tb_tlp_gen_env
   // Groups of answers that every run must reach
   function automatic int unsigned request_group(request_t request);
     logic [4:0] kind = byte_of(request.hdr, 0) [4:0];
-    if (request.origin == 0 && ref_completer_port(request) != request.asker) return 7;
+    if (request.origin == 0 && request.bridge != request.asker) return 7;
     if (request.with_data) return 6;
     case (kind)
       5'b00000: return 0;
@@ -710,11 +709,13 @@ module qps_tb_tlp_gen_env
               request.asker = p;
               request.hdr = random_request(1'b0, p == 0);
               request.status = QPS_CPL_UR;
+              request.bridge = ref_completer_port(request);
               requests[p][slot] = request;
               req.valid = 1'b1;
               req.src = QPS_PORT_W'(p);
               req.entry = QPS_ENTRY_W'(np_entry(p, slot));
               req.status = QPS_CPL_UR;
+              req.bridge = QPS_PORT_W'(request.bridge);
               ingress_req[p] <= req;
             end
           end
@@ -732,6 +733,7 @@ module qps_tb_tlp_gen_env
               request.valid = 1'b1;
               request.origin = 1;
               request.asker = p;
+              request.bridge = p;
               request.hdr = random_request(1'b0, 1'b0);
               request.status = ($urandom_range(0, 1) != 0) ? QPS_CPL_CA : QPS_CPL_UR;
               requests[source][slot] = request;
@@ -754,6 +756,7 @@ module qps_tb_tlp_gen_env
             request.valid = 1'b1;
             request.origin = 2;
             request.asker = 0;
+            request.bridge = $urandom_range(0, NPORTS - 1);
             request.hdr = random_request(1'b1, 1'b1);
             request.status = ($urandom_range(0, 4) == 0) ? QPS_CPL_UR : QPS_CPL_SC;
             request.with_data = request.status == QPS_CPL_SC && !byte_of(request.hdr, 0) [6];
@@ -767,6 +770,7 @@ module qps_tb_tlp_gen_env
             req.with_data = request.with_data;
             req.data = request.data;
             req.passes_posted = request.passes_posted;
+            req.bridge = QPS_PORT_W'(request.bridge);
             config_req <= req;
           end
         end
