@@ -132,6 +132,11 @@ An ingress issues ``gen_req`` for a request the switch answers with UR, at
 the tail, and only if the tail is good. The generator never refuses it.
 The configuration unit and the egresses use ``gen_req`` with a ready.
 ``passes_posted`` marks the completion of a configuration or I/O write.
+``bridge`` of an ingress request is the answering bridge that routing chose
+when the request was received, and the generator builds the Completer ID
+from it, so a Secondary Bus Number written in between cannot move the answer
+to another bridge. An egress request is answered by the bridge of its own
+port, and a local configuration access by the ID it was addressed to.
 
 Log records
 ~~~~~~~~~~~
@@ -180,7 +185,12 @@ ingress holds no entry or line, and ``drained`` says a closed egress holds
 no token. After a close, ``fc_enable`` rises at least three cycles after the
 last close or release event, in a cycle after one in which the port was
 quiescent and drained, and only when its ``link_up`` and ``fc_limit_valid``
-have both been seen low since the close.
+have both been seen low since the close. ``port_open`` then rises with the
+registered ``link_up``, but only in a cycle after one in which the egress was
+drained, and stays high while the link is up. A token routed toward the port
+between ``fc_enable`` and link-up is therefore answered or dropped by the
+closed egress before the port opens. The containment unit registers
+``drained`` for this, because the egress derives it from ``port_open``.
 
 Ingress
 -------

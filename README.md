@@ -149,7 +149,6 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | INTx aggregation at the top level | not built | Assert_INTx and Deassert_INTx messages are flagged by routing and the upstream egress has an INTx event output wired to the configuration unit, but the egress does not yet consume the messages, so a drive's message is forwarded upstream unchanged. `intx_aggregate` and `intx_behind_credits` (both builds) fail on it. They cover swizzling, the OR with the bridges' own INTA, clearing by Link Disable, Secondary Bus Reset, link-down, containment and hot reset, the order behind earlier writes, consumption without host credits, and SR-4. |
 | `random_events` (accelerator, seeds 1 to 3) | failing test | Besides the transmit gaps, seed 1 stops after a malformed TLP contains port 1, because the test waits without bound for the port model to send requests it queued behind the malformed TLP, and those wait for the link that only the release brings back. Seed 2 reads a wrong buffer status at its start and did not finish within the 900 s limit on a loaded machine. Seed 3 meets the stall bound of storage seed 1 and two end-of-test register reads that differ from the model. The late CONTAINED drop is not seen in these runs. |
 | `random_events` (storage) | failing test | Seed 1: the egress stall check wants the port closed no earlier than 400 cycles after the test stops the drive, but a TLP already queued toward the port under backpressure starts the stall timer earlier, so the port closed 2 and 16 cycles before that bound, which is stricter than the specification. Seed 2: the first buffer status read returns 41 free plus 1,057 allocated lines, one configuration read completion is unexpected, and a surprise link-down after Link Disable latches no containment (also seen before the ingress change). Seed 3: the record counters of bridges 2 and 3 read at the end are higher than the model predicts. None of these is isolated. Seed 3 now ends at cycle 69,035. Before the ingress change it stopped making progress (until the cycle watchdog) soon after port 3 was contained at cycle 31,177 by a malformed TLP whose followers were still forwarded, and the last message of its plain log (port 2 released near cycle 21,227) was only where output buffering stopped. That stop is most likely the deadlock of the malformed event described for the accelerator seed 1 run, which this run no longer meets. |
-| `close_reopen_pulse` (accelerator) | failing test | Link Disable set and cleared back to back with reads waiting reopens the port before its egress has drained, which the egress assertion reports. |
 | `closed_port_bad_tails`, `link_down_reads` (both) | failing test | A second surprise link-down after a Link Disable cycle latches no containment, and one of 16 reads after a reopen gets no completion. Neither is isolated between test, model and RTL. |
 | `containment_figures` (accelerator) | failing test | A record counter or log register read at the end differs from the model. Not isolated. The containment figures themselves are met. |
 | Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until they are disposed of. A run of such TLPs faster than their disposal, while the partner uses every credit, could leave a TLP within credits without an entry, and it would be dropped as OVERFLOW. No test sends such a run. This follows from the cause of the former seed 2 failure of the ingress unit testbench, where three nullified posted TLPs held entries at once. |
@@ -165,4 +164,5 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Timing closure | not done | `make synth` was not run on this RTL, so the reset-reach and flip-flop figures it now prints are not measured. The last run (accelerator build, earlier RTL) met 575 MHz on data paths, and the storage build missed by 4.6 ps on two endpoints. `make pnr` has not been run. |
 | Reset of egress data registers | not done | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs, but the egress still resets its data registers. |
 | CI time | target missed | `make test` alone took 1,591 s and `make mutants` 2,148 s from an empty compiler cache, against ten minutes for lint, test and elab and thirty for the whole run. |
+| Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The top-level model decides forward or answer from the link state when a TLP is received and does not yet accept both outcomes near a link-up, as the specification allows. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof, and a reader's wait for a bank is not bounded because writes have priority. |
