@@ -7,7 +7,7 @@ jobs=${JOBS:-$(nproc)}
 logs=build/logs
 pool=build/tests.mk
 mkdir -p "$logs" build/unit
-rm -f "$logs"/*.rc "$logs"/*.log
+rm -f "$logs"/*.rc "$logs"/*.log "$logs"/*.time
 
 # Builds, longest first: name, top module, object folder, Verilator arguments
 builds=("tb_storage qps_tb_top build/tb_storage -DQPS_BUILD_STORAGE -f rtl/qps_storage.f -f dv/tb/tb.f"
@@ -39,28 +39,31 @@ for build in "${builds[@]}"; do
   done
 done
 
-# Write the job pool as a makefile so that every C++ compile shares one job server
+# Write the job pool as a makefile so that every C++ compile shares one job server. Each job
+# writes its wall, user and system seconds to a .time file for the summary at the end.
 {
+  echo "SHELL := /bin/bash"
   echo "all:"
   for build in cocotb_storage cocotb_accel; do
     echo "all: $logs/$build.rc"
     echo "$logs/$build.rc:"
-    echo "	+@echo 'run: $build'; timeout 2400 python3 dv/cocotb/run_enumerate.py ${build#cocotb_} >$logs/$build.log 2>&1; echo \$\$? >\$@"
+    echo "	+@echo 'run: $build'; TIMEFORMAT='%R %U %S'; { time timeout 2400 python3 dv/cocotb/run_enumerate.py" \
+         "${build#cocotb_} >$logs/$build.log 2>&1; echo \$\$? >\$@; } 2>$logs/$build.time"
   done
   for build in "${builds[@]}"; do
     read -r name top dir arguments <<<"$build"
     echo "all: $dir/V$top"
     echo ".PHONY: $dir/V$top"
     echo "$dir/V$top:"
-    echo "	+@echo 'build: $name'; scripts/verilate.sh $top $dir $arguments >$logs/build_$name.log 2>&1;" \
-         "echo \$\$? >$logs/build_$name.rc"
+    echo "	+@echo 'build: $name'; TIMEFORMAT='%R %U %S'; { time scripts/verilate.sh $top $dir $arguments" \
+         ">$logs/build_$name.log 2>&1; echo \$\$? >$logs/build_$name.rc; } 2>$logs/build_$name.time"
   done
   for run in "${runs[@]}"; do
     read -r name binary arguments <<<"$run"
     echo "all: $logs/$name.rc"
     echo "$logs/$name.rc: | $binary"
-    echo "	@echo 'run: $name'; timeout 900 $binary $arguments +verilator+rand+reset+2 >$logs/$name.log 2>&1;" \
-         "echo \$\$? >\$@"
+    echo "	@echo 'run: $name'; TIMEFORMAT='%R %U %S'; { time timeout 900 $binary $arguments" \
+         "+verilator+rand+reset+2 >$logs/$name.log 2>&1; echo \$\$? >\$@; } 2>$logs/$name.time"
   done
 } >"$pool"
 
@@ -134,6 +137,20 @@ for item in "${known_list[@]}"; do
     echo "LISTED-BUT-NOT-RUN $item"
   fi
 done
+
+# List the slowest builds by CPU time and the slowest runs by wall time
+echo "tests: slowest builds (wall, user and system seconds)"
+for build in "${builds[@]}"; do
+  read -r name _ <<<"$build"
+  read -r wall user system 2>/dev/null <"$logs/build_$name.time" || continue
+  echo "$wall $user $system build_$name"
+done | sort -k2,2 -g -r | head -5 | awk '{printf "  %-28s %8.0f s CPU %6.0f s wall\n", $4, $2 + $3, $1}'
+echo "tests: slowest runs"
+for run in "${runs[@]}" "cocotb_storage" "cocotb_accel"; do
+  read -r name _ <<<"$run"
+  read -r wall user system 2>/dev/null <"$logs/$name.time" || continue
+  echo "$wall $user $system $name"
+done | sort -k1,1 -g -r | head -10 | awk '{printf "  %-40s %6.0f s wall %6.0f s CPU\n", $4, $1, $2 + $3}'
 
 echo "known failing: $known"
 echo "tests: $passed passed, $failed failed"
