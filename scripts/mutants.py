@@ -32,6 +32,10 @@ OPERATORS = [
     ("!", ""),
 ]
 
+# Unit testbenches by measured build and run time, longest first
+SLOWEST_FIRST = ["egress", "ingress", "contain", "tlp_gen", "config", "buffer", "route",
+                 "order_queue"]
+
 CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|grant|gnt|open|full|empty|busy|"
                            r"pending|request|req|enable|drop|final|abandon|closed|done)\b")
 SKIP_LINE = re.compile(r"^\s*(//|input|output|logic|parameter|localparam|typedef|import|module|"
@@ -229,7 +233,12 @@ def run(jobs, only):
         if reason:
             unplanted[row["id"]] = reason
     planted = [row for row in rows if row["id"] not in unplanted]
-    units = sorted({row["test"][len("unit_"):] for row in planted})
+
+    # Start the units whose testbench builds and runs take longest, so that no long job starts last
+    order = {unit: rank for rank, unit in enumerate(SLOWEST_FIRST)}
+    units = sorted({row["test"][len("unit_"):] for row in planted},
+                   key=lambda unit: (order.get(unit, len(order)), unit))
+    planted.sort(key=lambda row: order.get(row["test"][len("unit_"):], len(order)))
 
     # Build and run everything in one job pool
     pool = write_pool(planted, units)
