@@ -39,6 +39,16 @@ for build in "${builds[@]}"; do
   done
 done
 
+# Start the long runs first, so that none of them starts last
+slow_runs=" storage_random_events_3 storage_intx_aggregate_1 accel_intx_aggregate_1 storage_credit_wrap_1 "
+first=()
+rest=()
+for run in "${runs[@]}"; do
+  read -r name _ <<<"$run"
+  if [[ "$slow_runs" == *" $name "* ]]; then first+=("$run"); else rest+=("$run"); fi
+done
+runs=("${first[@]}" "${rest[@]}")
+
 # Write the job pool as a makefile so that every C++ compile shares one job server. Each job
 # writes its wall, user and system seconds to a .time file for the summary at the end.
 {
