@@ -9,9 +9,11 @@ mkdir -p "$dir"
 
 # Translate with the test flags. Grouping is off so that every generated file is a compile of its
 # own, because a group defeats the job server and makes one changed line miss the compiler cache
-# for the whole group.
+# for the whole group. Long functions are split because gcc at -Os needs minutes for one of 10,000
+# lines and seconds for the same code in pieces.
 verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
-  --x-assign unique --x-initial unique -j 2 --output-groups 0 "$@" --top-module "$top" -Mdir "$dir"
+  --x-assign unique --x-initial unique -j 2 --output-groups 0 --output-split-cfuncs 5000 "$@" \
+  --top-module "$top" -Mdir "$dir"
 
 # Compile fast-path files over the size limit without optimization, like the slow-path files. They
 # hold the inlined test sequence of a unit testbench, which gcc needs many minutes to optimize.
