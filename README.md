@@ -97,29 +97,101 @@ frontend, which the machine image provides.
 `make test` and `make mutants` each write one makefile of builds and runs
 under `build/` and run it with `make -j $JOBS` (default `nproc`), so every
 Verilator C++ compile and every simulation shares one job server. Builds are
-listed first and the top-level testbenches before the unit testbenches.
+listed first, the top-level testbenches before the unit testbenches, and the
+runs known to be long (storage `random_events` seed 3 and the INTx,
+`credit_wrap` and `config_regs` tests) start ahead of the others. At the end,
+`make test` lists its five slowest builds by CPU time and its ten slowest
+runs by wall time, from the `.time` file that each job writes into
+`build/logs`.
+
 `scripts/verilate.sh` holds the Verilator flags that both targets use, so a
-mutant is built exactly like the testbench it is run against. C++ objects
-are cached with ccache in `build/ccache`. A mutant changes one RTL line, so
-only the few generated files that hold that logic miss the cache (two of
-eight C++ files for a row of the route unit), and the rest of its testbench
-comes from the unmutated build.
+mutant is built exactly like the testbench it is run against. Three build
+settings keep the C++ compile short:
+
+- Verilator's grouping of generated files is off (`--output-groups 0`), so
+  every generated file is a compile job of its own. With `-j 2` alone,
+  Verilator joined each testbench into two files, which compiled on two cores
+  at most and missed the compiler cache as a whole when one line changed.
+- Functions over 5,000 statements are split (`--output-split-cfuncs 5000`).
+  gcc at `-Os` needed 204 CPU seconds for one 10,000-line sequential-logic
+  function of the storage testbench and 8 seconds for the same code split.
+- Fast-path files over 4 MB (`LARGE_CPP_KB`) are compiled without
+  optimization, like the slow-path files. Only the egress unit testbench has
+  them. They hold its inlined test sequence as one coroutine of up to 23 MB,
+  which Verilator cannot split. gcc needed 43 CPU seconds for the largest at
+  `-O0` and more than 187 at `-O1` (stopped), and the grouped file that
+  held it ran for more than 999 at `-Os` before it was stopped. A whole egress unit run takes 14 CPU seconds, so no optimization
+  of that code could win back what it costs to compile.
+
+C++ objects are cached with ccache in `build/ccache`. A mutant changes one
+RTL line, so only the generated files that hold that logic miss the cache,
+and the rest of its testbench comes from the unmutated build. For row M05
+of the egress unit, four of 27 generated files were compiled again, and the
+rebuild took 43 CPU seconds, of which Verilator took about 33.
 
 Set `JOBS` to limit the parallelism, for example `JOBS=2 bash .ci/run` on a
 two-core machine. `python3 scripts/mutants.py run --unit route` runs the rows
 of one unit.
 
-`make test` took 1,591 s on the 8-core machine from an empty compiler
-cache, while a `make mutants` run shared the machine (load average 9 to 12).
-Most of it is the C++ compile of the testbench classes of the egress and
-ingress unit testbenches (one file of the egress testbench alone needs more
-than 14 minutes of CPU at `-Os`) and the storage `random_events` run on
-seed 3, which runs into its cycle watchdog after about ten minutes. `make
-mutants` took 2,148 s in a second clone at the same time, most of it in the
-seven egress rows, whose testbench class file is recompiled for every row.
-`make formal` took 38 s, and `make lint` and `make elab` about a minute each. The
-full `bash .ci/run` was not timed end to end, and the two-core time was not
-measured.
+### CI time
+
+`make test` took 1,591 s and `make mutants` 2,148 s on the 8-core machine
+from an empty compiler cache before the build settings above, measured
+apart while other work loaded the machine (load average 9 to 12). `make
+formal` took 38 s, and `make lint` and `make elab` about a minute each.
+`bash .ci/run` has not been timed end to end since, on 8 or on 2 cores.
+
+The build figures below are CPU seconds (user and system) of one cold
+build each, from an empty compiler cache, measured with three jobs on a
+shared machine. They are CPU time rather than wall time because the load
+of the machine varied.
+
+| Build | Before | After | Largest file compile, before and after |
+|---|---|---|---|
+| `tb_storage` | 796 | 669 | 483 and 20 |
+| `unit_egress` | more than 1,050 (stopped) | 333 | more than 999 (stopped) and 49 |
+| `unit_ingress` | not measured | 662, of which Verilator about 255 | not measured and 21 |
+| `unit_route` | not measured | 26, with the Verilator library already cached | not measured and below 10 |
+| Egress row M05 rebuilt from a warm cache | not measured | 43 | 2 after |
+| `tb_accel` and the five other unit testbenches | not measured | not measured | |
+
+The storage, egress and route builds of the "After" column were built and
+run with the settings above (storage `smoke` and `credit_wrap` seed 1, with
+the same results and cycle counts as before, and the egress and route unit
+testbenches seed 1). The ingress figure was taken before functions were
+split, and the ingress, accelerator and other unit builds have not been run
+with the final settings.
+
+Simulation time is CPU time of one run on the same machine, measured on the
+storage testbench built before the changes. `credit_wrap` took 36 CPU
+seconds on it and 33 on the new build. Of the 51 storage runs other than
+`random_events` seed 3, most take 1 to 9 CPU seconds. `intx_aggregate` (204), `intx_behind_credits`
+(81), `credit_wrap` (36), `config_regs` (29), `register_reset` (27) and
+`random_events` seed 2 (21) are the long ones, and the 51 runs take 532 CPU
+seconds together. The storage `random_events` run on seed 3 runs into its
+cycle watchdog after about ten minutes of wall time in `make test`.
+
+The wall time of `bash .ci/run` with the final settings has not been
+measured. It was estimated from the figures above as the larger of the CPU
+seconds of a phase divided by the number of cores and the longest chain of
+jobs that must run in order. The accelerator testbench and runs were taken as
+equal to the storage ones (without the stalled run), each of the five
+unmeasured unit testbenches as 100 CPU seconds to build and 14 to run, and
+the two cocotb jobs were left out because they were not measured, so the
+estimate is low by their time.
+
+| Phase | CPU seconds | 8 cores | 2 cores |
+|---|---|---|---|
+| `make lint`, `make elab`, `make formal` | not measured | about 2.6 minutes, the wall time measured before | about 4 minutes |
+| `make test` | about 4,800 (2,900 building, 1,900 running) | about 13 minutes, set by building `tb_storage` and then the stalled run of ten minutes | about 40 minutes |
+| `make mutants` | about 3,500, of which Verilator about 2,600 | about 10 minutes, set by the unmutated ingress build and then one ingress fault, each translated for about 255 s | about 29 minutes |
+| `bash .ci/run` | about 8,600 | about 26 minutes | about 73 minutes |
+
+The largest costs left are the stalled `random_events` run, which alone
+keeps `make test` over ten minutes on any number of cores, Verilator on the
+ingress unit testbench (about 255 CPU seconds, repeated for each of its
+seven planted faults because every fault needs its own translation), and the
+two top-level testbench builds.
 
 ## Measured results
 
@@ -165,5 +237,5 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
 | Timing closure | not done | `make synth` was not run on this RTL, so the reset-reach and flip-flop figures it now prints are not measured. The last run (accelerator build, earlier RTL) met 575 MHz on data paths, and the storage build missed by 4.6 ps on two endpoints. `make pnr` has not been run. |
 | Reset of egress data registers | not done | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs, but the egress still resets its data registers. |
-| CI time | target missed | `make test` alone took 1,591 s and `make mutants` 2,148 s from an empty compiler cache, against ten minutes for lint, test and elab and thirty for the whole run. |
+| CI time | target missed | Before the present build settings, `make test` alone took 1,591 s and `make mutants` 2,148 s from an empty compiler cache. With them, `bash .ci/run` is estimated at about 26 minutes on 8 cores and 73 minutes on 2 cores (see CI time under Running), not measured, against ten minutes for lint, test and elab and thirty for the whole run. The stalled storage `random_events` run on seed 3 alone keeps `make test` over ten minutes. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof, and a reader's wait for a bank is not bounded because writes have priority. |
