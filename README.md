@@ -151,16 +151,25 @@ of the machine varied.
 | `tb_storage` | 796 | 669 | 483 and 20 |
 | `unit_egress` | more than 1,050 (stopped) | 333 | more than 999 (stopped) and 49 |
 | `unit_ingress` | not measured | 662, of which Verilator about 255 | not measured and 21 |
-| `unit_route` | not measured | 26, with the Verilator library already cached | not measured and below 10 |
+| `unit_buffer` | not measured | 128 | not measured and below 20 |
+| `unit_contain` | not measured | 64 | not measured and below 20 |
+| `unit_tlp_gen` | not measured | 60 | not measured and below 20 |
+| `unit_config` | not measured | 48 | not measured and below 20 |
+| `unit_order_queue` | not measured | 39 | not measured and below 20 |
+| `unit_route` | not measured | 26 | not measured and below 20 |
 | Egress row M05 rebuilt from a warm cache | not measured | 43 | 2 after |
-| `tb_accel` and the five other unit testbenches | not measured | not measured | |
+| `tb_accel` | not measured | not measured | |
 
-The storage, egress and route builds of the "After" column were built and
-run with the settings above (storage `smoke` and `credit_wrap` seed 1, with
-the same results and cycle counts as before, and the egress and route unit
-testbenches seed 1). The ingress figure was taken before functions were
-split, and the ingress, accelerator and other unit builds have not been run
-with the final settings.
+The Verilator runtime library (about 20 CPU seconds) was compiled once per
+measurement and then came from the cache, as it does in CI, so the figures
+of the later small units leave it out.
+
+Every build of the "After" column except ingress was built with the
+settings above and run: storage `smoke` and `credit_wrap` seed 1, with the
+same results and cycle counts as before, and every unit testbench on seed 1,
+which passed in 0.3 to 14 CPU seconds. The ingress figure was taken before
+functions were split (its seed 1 run passed in 2 CPU seconds), and the
+accelerator testbench has not been built with the final settings.
 
 Simulation time is CPU time of one run on the same machine, measured on the
 storage testbench built before the changes. `credit_wrap` took 36 CPU
@@ -175,17 +184,16 @@ The wall time of `bash .ci/run` with the final settings has not been
 measured. It was estimated from the figures above as the larger of the CPU
 seconds of a phase divided by the number of cores and the longest chain of
 jobs that must run in order. The accelerator testbench and runs were taken as
-equal to the storage ones (without the stalled run), each of the five
-unmeasured unit testbenches as 100 CPU seconds to build and 14 to run, and
-the two cocotb jobs were left out because they were not measured, so the
+equal to the storage ones (without the stalled run), each unit run on seeds
+2 and 3 as equal to seed 1, and the two cocotb jobs were left out because they were not measured, so the
 estimate is low by their time.
 
 | Phase | CPU seconds | 8 cores | 2 cores |
 |---|---|---|---|
 | `make lint`, `make elab`, `make formal` | not measured | about 2.6 minutes, the wall time measured before | about 4 minutes |
-| `make test` | about 4,800 (2,900 building, 1,900 running) | about 13 minutes, set by building `tb_storage` and then the stalled run of ten minutes | about 40 minutes |
-| `make mutants` | about 3,500, of which Verilator about 2,600 | about 10 minutes, set by the unmutated ingress build and then one ingress fault, each translated for about 255 s | about 29 minutes |
-| `bash .ci/run` | about 8,600 | about 26 minutes | about 73 minutes |
+| `make test` | about 4,450 (2,700 building, 1,750 running) | about 13 minutes, set by building `tb_storage` and then the stalled run of ten minutes | about 37 minutes |
+| `make mutants` | about 3,300, of which Verilator about 2,500 | about 10 minutes, set by the unmutated ingress build and then one ingress fault, each translated for about 255 s | about 28 minutes |
+| `bash .ci/run` | about 7,750 and lint, elab and formal | about 26 minutes | about 69 minutes |
 
 The largest costs left are the stalled `random_events` run, which alone
 keeps `make test` over ten minutes on any number of cores, Verilator on the
@@ -237,5 +245,5 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
 | Timing closure | not done | `make synth` was not run on this RTL, so the reset-reach and flip-flop figures it now prints are not measured. The last run (accelerator build, earlier RTL) met 575 MHz on data paths, and the storage build missed by 4.6 ps on two endpoints. `make pnr` has not been run. |
 | Reset of egress data registers | not done | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs, but the egress still resets its data registers. |
-| CI time | target missed | Before the present build settings, `make test` alone took 1,591 s and `make mutants` 2,148 s from an empty compiler cache. With them, `bash .ci/run` is estimated at about 26 minutes on 8 cores and 73 minutes on 2 cores (see CI time under Running), not measured, against ten minutes for lint, test and elab and thirty for the whole run. The stalled storage `random_events` run on seed 3 alone keeps `make test` over ten minutes. |
+| CI time | target missed | Before the present build settings, `make test` alone took 1,591 s and `make mutants` 2,148 s from an empty compiler cache. With them, `bash .ci/run` is estimated at about 26 minutes on 8 cores and 69 minutes on 2 cores (see CI time under Running), not measured, against ten minutes for lint, test and elab and thirty for the whole run. The stalled storage `random_events` run on seed 3 alone keeps `make test` over ten minutes. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof, and a reader's wait for a bank is not bounded because writes have priority. |
