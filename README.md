@@ -160,9 +160,9 @@ of the machine varied.
 | Egress row M05 rebuilt from a warm cache | not measured | 43 | 2 after |
 | `tb_accel` | not measured | not measured | |
 
-The Verilator runtime library (about 20 CPU seconds) was compiled once per
-measurement and then came from the cache, as it does in CI, so the figures
-of the later small units leave it out.
+The Verilator runtime library (about 13 CPU seconds) is compiled once and
+then comes from the cache, as it does in CI, so the `unit_config`,
+`unit_buffer`, `unit_order_queue` and `unit_route` figures leave it out.
 
 Every build of the "After" column except ingress was built with the
 settings above and run: storage `smoke` and `credit_wrap` seed 1, with the
