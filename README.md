@@ -178,7 +178,8 @@ seconds on it and 33 on the new build. Of the 51 storage runs other than
 (81), `credit_wrap` (36), `config_regs` (29), `register_reset` (27) and
 `random_events` seed 2 (21) are the long ones, and the 51 runs take 532 CPU
 seconds together. The storage `random_events` run on seed 3 runs into its
-cycle watchdog after about ten minutes of wall time in `make test`.
+cycle watchdog at cycle 4,000,000 after 485 CPU seconds (638 s of wall time
+here, and about ten minutes in an earlier `make test`).
 
 The wall time of `bash .ci/run` with the final settings has not been
 measured. It was estimated from the figures above as the larger of the CPU
@@ -191,9 +192,9 @@ estimate is low by their time.
 | Phase | CPU seconds | 8 cores | 2 cores |
 |---|---|---|---|
 | `make lint`, `make elab`, `make formal` | not measured | about 2.6 minutes, the wall time measured before | about 4 minutes |
-| `make test` | about 4,450 (2,700 building, 1,750 running) | about 13 minutes, set by building `tb_storage` and then the stalled run of ten minutes | about 37 minutes |
+| `make test` | about 4,350 (2,700 building, 1,650 running) | 11 to 13 minutes, set by building `tb_storage` and then the stalled run of 8 to 10 minutes | about 36 minutes |
 | `make mutants` | about 3,300, of which Verilator about 2,500 | about 10 minutes, set by the unmutated ingress build and then one ingress fault, each translated for about 255 s | about 28 minutes |
-| `bash .ci/run` | about 7,750 and lint, elab and formal | about 26 minutes | about 69 minutes |
+| `bash .ci/run` | about 7,650 and lint, elab and formal | about 26 minutes | about 68 minutes |
 
 The largest costs left are the stalled `random_events` run, which alone
 keeps `make test` over ten minutes on any number of cores, Verilator on the
@@ -245,5 +246,5 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
 | Timing closure | not done | `make synth` was not run on this RTL, so the reset-reach and flip-flop figures it now prints are not measured. The last run (accelerator build, earlier RTL) met 575 MHz on data paths, and the storage build missed by 4.6 ps on two endpoints. `make pnr` has not been run. |
 | Reset of egress data registers | not done | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs, but the egress still resets its data registers. |
-| CI time | target missed | Before the present build settings, `make test` alone took 1,591 s and `make mutants` 2,148 s from an empty compiler cache. With them, `bash .ci/run` is estimated at about 26 minutes on 8 cores and 69 minutes on 2 cores (see CI time under Running), not measured, against ten minutes for lint, test and elab and thirty for the whole run. The stalled storage `random_events` run on seed 3 alone keeps `make test` over ten minutes. |
+| CI time | target missed | Before the present build settings, `make test` alone took 1,591 s and `make mutants` 2,148 s from an empty compiler cache. With them, `bash .ci/run` is estimated at about 26 minutes on 8 cores and 68 minutes on 2 cores (see CI time under Running), not measured, against ten minutes for lint, test and elab and thirty for the whole run. The stalled storage `random_events` run on seed 3 alone keeps `make test` over ten minutes. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof, and a reader's wait for a bank is not bounded because writes have priority. |
