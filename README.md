@@ -157,7 +157,7 @@ of the machine varied.
 | `unit_config` | not measured | 48 | not measured and below 20 |
 | `unit_order_queue` | not measured | 39 | not measured and below 20 |
 | `unit_route` | not measured | 26 | not measured and below 20 |
-| Egress row M05 rebuilt from a warm cache | not measured | 43 | 2 after |
+| Egress row M05 rebuilt from a warm cache | not measured | 43 | not measured and 2 |
 | `tb_accel` | not measured | not measured | |
 
 The Verilator runtime library (about 13 CPU seconds) is compiled once and
@@ -174,9 +174,9 @@ accelerator testbench has not been built with the final settings.
 Simulation time is CPU time of one run on the same machine, measured on the
 storage testbench built before the changes. `credit_wrap` took 36 CPU
 seconds on it and 33 on the new build. Of the 51 storage runs other than
-`random_events` seed 3, most take 1 to 9 CPU seconds. `intx_aggregate` (204), `intx_behind_credits`
-(81), `credit_wrap` (36), `config_regs` (29), `register_reset` (27) and
-`random_events` seed 2 (21) are the long ones, and the 51 runs take 532 CPU
+`random_events` seed 3, most take 1 to 9 CPU seconds. `intx_aggregate`
+(204), `intx_behind_credits` (81), `credit_wrap` (36), `config_regs` (29),
+`register_reset` (27) and `random_events` seed 2 (21) are the long ones, and the 51 runs take 532 CPU
 seconds together. The storage `random_events` run on seed 3 runs into its
 cycle watchdog at cycle 4,000,000 after 485 CPU seconds (638 s of wall time
 here, and about ten minutes in an earlier `make test`).
@@ -186,8 +186,8 @@ measured. It was estimated from the figures above as the larger of the CPU
 seconds of a phase divided by the number of cores and the longest chain of
 jobs that must run in order. The accelerator testbench and runs were taken as
 equal to the storage ones (without the stalled run), each unit run on seeds
-2 and 3 as equal to seed 1, and the two cocotb jobs were left out because they were not measured, so the
-estimate is low by their time.
+2 and 3 as equal to seed 1, and the two cocotb jobs were left out because
+they were not measured, so the estimate is low by their time.
 
 | Phase | CPU seconds | 8 cores | 2 cores |
 |---|---|---|---|
@@ -196,8 +196,9 @@ estimate is low by their time.
 | `make mutants` | about 3,300, of which Verilator about 2,500 | about 10 minutes, set by the unmutated ingress build and then one ingress fault, each translated for about 255 s | about 28 minutes |
 | `bash .ci/run` | about 7,650 and lint, elab and formal | about 26 minutes | about 68 minutes |
 
-The largest costs left are the stalled `random_events` run, which alone
-keeps `make test` over ten minutes on any number of cores, Verilator on the
+The largest costs left are the stalled `random_events` run, which together
+with the storage build that must come before it keeps `make test` over ten
+minutes on any number of cores, Verilator on the
 ingress unit testbench (about 255 CPU seconds, repeated for each of its
 seven planted faults because every fault needs its own translation), and the
 two top-level testbench builds.
