@@ -144,13 +144,16 @@ formal` took 38 s, and `make lint` and `make elab` about a minute each.
 The build figures below are CPU seconds (user and system) of one cold
 build each, from an empty compiler cache, measured with three jobs on a
 shared machine. They are CPU time rather than wall time because the load
-of the machine varied.
+of the machine varied. CPU time also grows with the load: the ingress
+testbench took 662 CPU seconds (255 in Verilator) at a load average near 18
+and 450 (90 in Verilator) near 5. Most figures were taken at a load of 15 to
+19, so the estimate below is high for an idle machine.
 
 | Build | Before | After | Largest file compile, before and after |
 |---|---|---|---|
 | `tb_storage` | 796 | 669 | 483 and 20 |
 | `unit_egress` | more than 1,050 (stopped) | 333 | more than 999 (stopped) and 49 |
-| `unit_ingress` | not measured | 662, of which Verilator about 255 | not measured and 21 |
+| `unit_ingress` | not measured | 450, of which Verilator about 90 | not measured and 21 |
 | `unit_buffer` | not measured | 128 | not measured and below 20 |
 | `unit_contain` | not measured | 64 | not measured and below 20 |
 | `unit_tlp_gen` | not measured | 60 | not measured and below 20 |
@@ -164,12 +167,11 @@ The Verilator runtime library (about 13 CPU seconds) is compiled once and
 then comes from the cache, as it does in CI, so the `unit_config`,
 `unit_buffer`, `unit_order_queue` and `unit_route` figures leave it out.
 
-Every build of the "After" column except ingress was built with the
-settings above and run: storage `smoke` and `credit_wrap` seed 1, with the
-same results and cycle counts as before, and every unit testbench on seed 1,
-which passed in 0.3 to 14 CPU seconds. The ingress figure was taken before
-functions were split (its seed 1 run passed in 2 CPU seconds), and the
-accelerator testbench has not been built with the final settings.
+Every build of the "After" column was built with the settings above and
+run: storage `smoke` and `credit_wrap` seed 1, with the same results and
+cycle counts as before, and every unit testbench on seed 1, which passed in
+0.3 to 14 CPU seconds. The accelerator testbench has not been built with the
+final settings.
 
 Simulation time is CPU time of one run on the same machine, measured on the
 storage testbench built before the changes. `credit_wrap` took 36 CPU
@@ -192,14 +194,14 @@ they were not measured, so the estimate is low by their time.
 | Phase | CPU seconds | 8 cores | 2 cores |
 |---|---|---|---|
 | `make lint`, `make elab`, `make formal` | not measured | about 2.6 minutes, the wall time measured before | about 4 minutes |
-| `make test` | about 4,350 (2,700 building, 1,650 running) | 11 to 13 minutes, set by building `tb_storage` and then the stalled run of 8 to 10 minutes | about 36 minutes |
-| `make mutants` | about 3,300, of which Verilator about 2,500 | about 10 minutes, set by the unmutated ingress build and then one ingress fault, each translated for about 255 s | about 28 minutes |
-| `bash .ci/run` | about 7,650 and lint, elab and formal | about 26 minutes | about 68 minutes |
+| `make test` | about 4,150 (2,500 building, 1,650 running) | 11 to 13 minutes, set by building `tb_storage` and then the stalled run of 8 to 10 minutes | about 35 minutes |
+| `make mutants` | 2,000 to 3,300, of which Verilator 1,200 to 2,500 | 6 to 10 minutes, set by the unmutated ingress build and then one ingress fault, each translated in 90 to 255 s | 17 to 28 minutes |
+| `bash .ci/run` | 6,150 to 7,450 and lint, elab and formal | 20 to 26 minutes | 55 to 66 minutes |
 
 The largest costs left are the stalled `random_events` run, which together
 with the storage build that must come before it keeps `make test` over ten
 minutes on any number of cores, Verilator on the
-ingress unit testbench (about 255 CPU seconds, repeated for each of its
+ingress unit testbench (90 to 255 CPU seconds, repeated for each of its
 seven planted faults because every fault needs its own translation), and the
 two top-level testbench builds.
 
@@ -247,5 +249,5 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
 | Timing closure | not done | `make synth` was not run on this RTL, so the reset-reach and flip-flop figures it now prints are not measured. The last run (accelerator build, earlier RTL) met 575 MHz on data paths, and the storage build missed by 4.6 ps on two endpoints. `make pnr` has not been run. |
 | Reset of egress data registers | not done | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs, but the egress still resets its data registers. |
-| CI time | target missed | Before the present build settings, `make test` alone took 1,591 s and `make mutants` 2,148 s from an empty compiler cache. With them, `bash .ci/run` is estimated at about 26 minutes on 8 cores and 68 minutes on 2 cores (see CI time under Running), not measured, against ten minutes for lint, test and elab and thirty for the whole run. The stalled storage `random_events` run on seed 3 alone keeps `make test` over ten minutes. |
+| CI time | target missed | Before the present build settings, `make test` alone took 1,591 s and `make mutants` 2,148 s from an empty compiler cache. With them, `bash .ci/run` is estimated at 20 to 26 minutes on 8 cores and 55 to 66 minutes on 2 cores (see CI time under Running), not measured, against ten minutes for lint, test and elab and thirty for the whole run. The stalled storage `random_events` run on seed 3 alone keeps `make test` over ten minutes. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof, and a reader's wait for a bank is not bounded because writes have priority. |
