@@ -196,7 +196,7 @@ they were not measured, so the estimate is low by their time.
 | `make lint`, `make elab`, `make formal` | not measured | about 2.6 minutes, the wall time measured before | about 4 minutes |
 | `make test` | about 4,150 (2,500 building, 1,650 running) | 11 to 13 minutes, set by building `tb_storage` and then the stalled run of 8 to 10 minutes | about 35 minutes |
 | `make mutants` | 2,000 to 3,300, of which Verilator 1,200 to 2,500 | 6 to 10 minutes, set by the unmutated ingress build and then one ingress fault, each translated in 90 to 255 s | 17 to 28 minutes |
-| `bash .ci/run` | 6,150 to 7,450 and lint, elab and formal | 20 to 26 minutes | 55 to 66 minutes |
+| `bash .ci/run` | 6,150 to 7,450 and lint, elab and formal | 20 to 26 minutes | 56 to 67 minutes |
 
 The largest costs left are the stalled `random_events` run, which together
 with the storage build that must come before it keeps `make test` over ten
@@ -249,5 +249,5 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
 | Timing closure | not done | `make synth` was not run on this RTL, so the reset-reach and flip-flop figures it now prints are not measured. The last run (accelerator build, earlier RTL) met 575 MHz on data paths, and the storage build missed by 4.6 ps on two endpoints. `make pnr` has not been run. |
 | Reset of egress data registers | not done | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs, but the egress still resets its data registers. |
-| CI time | target missed | Before the present build settings, `make test` alone took 1,591 s and `make mutants` 2,148 s from an empty compiler cache. With them, `bash .ci/run` is estimated at 20 to 26 minutes on 8 cores and 55 to 66 minutes on 2 cores (see CI time under Running), not measured, against ten minutes for lint, test and elab and thirty for the whole run. The stalled storage `random_events` run on seed 3 alone keeps `make test` over ten minutes. |
+| CI time | target missed | Before the present build settings, `make test` alone took 1,591 s and `make mutants` 2,148 s from an empty compiler cache. With them, `bash .ci/run` is estimated at 20 to 26 minutes on 8 cores and 56 to 67 minutes on 2 cores (see CI time under Running), not measured, against ten minutes for lint, test and elab and thirty for the whole run. The stalled storage `random_events` run on seed 3 alone keeps `make test` over ten minutes. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof, and a reader's wait for a bank is not bounded because writes have priority. |
