@@ -32,7 +32,7 @@ OPERATORS = [
     ("!", ""),
 ]
 
-# Unit testbenches with the longest builds first (ingress spends about 255 CPU seconds in Verilator)
+# Unit testbenches with the longest builds first, ingress taking longest in Verilator
 SLOWEST_FIRST = ["ingress", "egress", "contain", "tlp_gen", "config", "buffer", "route",
                  "order_queue"]
 
