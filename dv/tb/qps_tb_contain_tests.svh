@@ -88,11 +88,13 @@ virtual class qps_contain_test extends qps_directed_test;
     join_none
   endtask
 
-  // Reads of the root complex toward a port, one tag each
+  // Reads of the root complex toward a port, one tag each.
+  // Each read is aligned to its own size, so none crosses a 4 KB boundary and is malformed.
   task send_reads(int port, int count, int first_tag, int bytes = 64,
                   output qps_rx_item last);
+    int stride = 64 * ((bytes + 63) / 64);
     for (int i = 0; i < count; i++) begin
-      last = send(0, new_mem_read(address_in(port, 1'b1, 64 * (first_tag + i)), bytes, root(),
+      last = send(0, new_mem_read(address_in(port, 1'b1, stride * (first_tag + i)), bytes, root(),
                                   8'(first_tag + i)));
       if (i == 0) first_read = last;
     end

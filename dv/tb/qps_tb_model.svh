@@ -1275,12 +1275,10 @@ class qps_model extends qps_commit_hook;
                               ));
           end
         end
-        if (!valid_now || disable_now || reset_now || regs[p].get(
-                REG_LINK_CONTROL, 4, 1
-            ) || regs[p].get(
-                REG_BRIDGE_CONTROL, 22, 1
-            ))
-          steady[p] = 1'b0;
+        // Link Disable and Secondary Bus Reset are seen on dn_link_disable and dn_hot_reset.
+        // The model's copies of those bits change only when the write's completion leaves, which
+        // can be after the new link is up, so they must not end a steady link.
+        if (!valid_now || disable_now || reset_now) steady[p] = 1'b0;
         if (fc_valid[p] && !valid_now) port_closes(p);
         if (!port_open(p)) env.dll[p].tx.closed_seen = 1'b1;
         regs[p].set(REG_LINK_CONTROL, 29, 1, env.dll[p].link_up);
