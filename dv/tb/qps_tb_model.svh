@@ -72,6 +72,8 @@ typedef struct {
   int reason;
   int source;
   bit [31:0] header[4];
+  longint earliest;
+  longint latest;
 } log_record_t;
 
 // Result of routing one TLP
@@ -135,6 +137,13 @@ class qps_model extends qps_commit_hook;
   int log_records[NUM_PORTS];
   int log_full_drops[NUM_PORTS];
   bit log_exact[NUM_PORTS];
+
+  // First cycle of the current close of a port (-1 while open), and the cycle before which
+  // a log may still lack a record whose time is known only within a window
+  longint closed_since[NUM_PORTS];
+  longint floating_until[NUM_PORTS];
+  longint record_earliest;
+  longint record_latest;
 
   // INTx wires of the ports and of the upstream port, and bridge event status seen last
   bit [3:0] port_wires[NUM_PORTS];
@@ -310,6 +319,8 @@ class qps_model extends qps_commit_hook;
       log_records[p] = 0;
       log_full_drops[p] = 0;
       log_exact[p] = 1'b1;
+      closed_since[p] = -1;
+      floating_until[p] = 0;
       port_wires[p] = 4'h0;
       event_status[p] = 2'b00;
     end
@@ -318,6 +329,8 @@ class qps_model extends qps_commit_hook;
     writes.delete();
     discard_cycle = 0;
     upstream_down_cycle = -100;
+    record_earliest = -1;
+    record_latest = -1;
     foreach (log_inexact[p]) log_inexact[p] = 1'b0;
   endfunction
 
@@ -553,10 +566,40 @@ class qps_model extends qps_commit_hook;
       if (4 * i + 3 < bytes.size())
         record.header[i] = {bytes[4*i], bytes[4*i+1], bytes[4*i+2], bytes[4*i+3]};
     end
+    record.earliest = (record_earliest >= 0) ? record_earliest : qps_report::cycle;
+    record.latest = (record_latest >= 0) ? record_latest : qps_report::cycle;
     log_records[port]++;
-    if (log_fifo[port].size() < 4) log_fifo[port].push_back(record);
-    else log_full_drops[port]++;
+    place_record(port, record);
     sb.add_record(port, reason);
+  endfunction
+
+  function bit same_record(log_record_t a, log_record_t b);
+    return a.reason == b.reason && a.source == b.source && a.header == b.header;
+  endfunction
+
+  // Put a record into the FIFO in the order of its time. A record known only within a window
+  // goes ahead of records that are certainly later. Two different records whose times may be
+  // in either order leave the FIFO contents unknown.
+  function void place_record(int port, log_record_t record);
+    int at = log_fifo[port].size();
+    foreach (log_fifo[port][i]) begin
+      log_record_t other = log_fifo[port][i];
+      if (other.earliest <= record.latest && record.earliest <= other.latest &&
+          !same_record(other, record))
+        log_exact[port] = 1'b0;
+      if (other.earliest > record.latest && at == log_fifo[port].size()) at = i;
+    end
+    if (record.latest > floating_until[port]) floating_until[port] = record.latest;
+    if (at == log_fifo[port].size()) begin
+      if (log_fifo[port].size() < 4) log_fifo[port].push_back(record);
+      else log_full_drops[port]++;
+      return;
+    end
+    log_fifo[port].insert(at, record);
+    if (log_fifo[port].size() > 4) begin
+      void'(log_fifo[port].pop_back());
+      log_full_drops[port]++;
+    end
   endfunction
 
   // Completion the switch answers a request with
@@ -1032,7 +1075,8 @@ class qps_model extends qps_commit_hook;
   // Bits of a read the model can predict now
   function bit [31:0] known_bits(int bridge, int offset);
     bit [31:0] known = regs[bridge].known(offset);
-    bit settled = (unsettled_records(bridge) == 0) && !log_inexact[bridge];
+    bit settled = (unsettled_records(bridge) == 0) && !log_inexact[bridge] &&
+        qps_report::cycle >= floating_until[bridge];
     if (offset >= REG_LOG_CTL && offset < REG_LOG_CTL + 28 && (!settled || !log_exact[bridge]))
       known = 32'h0;
     if (offset == REG_LOG_CTL && (!settled || !log_exact[bridge])) known = 32'hffff_fff8;
@@ -1053,8 +1097,14 @@ class qps_model extends qps_commit_hook;
     return count;
   endfunction
 
+  // The switch holds no line: nothing is expected, no TLP is on its way in or out, and no port
+  // has closed lately. A register read is answered some cycles after it arrives, so TLPs queued
+  // in the port models or the device models would still reach the switch before it.
   function bit idle();
-    return sb.pending.size() == 0;
+    if (sb.pending.size() != 0 || !env.quiet()) return 1'b0;
+    for (int p = 1; p < NUM_PORTS; p++)
+    if (closed_since[p] >= 0 && qps_report::cycle - closed_since[p] < 300) return 1'b0;
+    return 1'b1;
   endfunction
 
   // Broadcast to every open downstream port
@@ -1110,6 +1160,10 @@ class qps_model extends qps_commit_hook;
   // Pending TLPs toward a closing port may still leave or are taken back
   function void port_closes(int port);
     close_cycle[port] = qps_report::cycle;
+    // A test that knows a stall trigger only by its latest cycle reports it ahead of time
+    if (closed_since[port] < 0)
+      closed_since[port] = (contained[port] && trigger_cycle[port] > qps_report::cycle) ?
+          trigger_cycle[port] : qps_report::cycle;
     regs[port].set(REG_CTN_STS, 8, 1, 1);
     foreach (sb.pending[i]) begin
       qps_expect item = sb.pending[i];
@@ -1286,8 +1340,53 @@ class qps_model extends qps_commit_hook;
         regs[p].set(REG_CTN_STS, 8, 1, !(env.dll[p].link_up && valid_now && !contained[p]));
       end
       fc_valid[p] = valid_now;
+      if (p != 0 && port_open(p)) closed_since[p] = -1;
       regs[p].set(REG_LINK_CONTROL, 16, 4, vif.link_speed);
       regs[p].set(REG_LINK_CONTROL, 20, 6, vif.link_width);
+    end
+    settle_closed_drops();
+  endfunction
+
+  // Alternative of a TLP that can only be dropped as PORT_CLOSED now, or -1. A delivery at a
+  // closed port is impossible from 16 cycles after the close, so 24 cycles are allowed.
+  function int doomed_drop(qps_expect item);
+    int drop = -1;
+    foreach (item.alts[a]) begin
+      qps_outcome alt = item.alts[a];
+      if (alt.kind == OUT_NONE) return -1;
+      if (alt.kind == OUT_DROP) begin
+        if (alt.reason != REASON_PORT_CLOSED || alt.port == 0 || closed_since[alt.port] < 0)
+          return -1;
+        if (drop < 0) drop = a;
+        continue;
+      end
+      if (alt.port == 0 || closed_since[alt.port] < 0 ||
+          qps_report::cycle < closed_since[alt.port] + 24)
+        return -1;
+    end
+    return drop;
+  endfunction
+
+  // Settle drops toward closed ports while the test runs, so that their records take their
+  // place in the log FIFO. The switch writes such a record from the close (or the TLP's arrival)
+  // up to the 256-cycle bound, so the record's time is that window.
+  function void settle_closed_drops();
+    qps_expect doomed[$];
+    int alts[$];
+    foreach (sb.pending[i]) begin
+      int a = doomed_drop(sb.pending[i]);
+      if (a < 0) continue;
+      doomed.push_back(sb.pending[i]);
+      alts.push_back(a);
+    end
+    foreach (doomed[i]) begin
+      int port = doomed[i].alts[alts[i]].port;
+      record_earliest = ((doomed[i].cycle > closed_since[port]) ? doomed[i].cycle :
+                         closed_since[port]) - 4;
+      record_latest = record_earliest + 264;
+      sb.settle(doomed[i], alts[i]);
+      record_earliest = -1;
+      record_latest = -1;
     end
   endfunction
 

@@ -446,6 +446,20 @@ class qps_scoreboard;
     pending.delete();
   endfunction
 
+  // Settle one expectation by a drop decided before the end of the test
+  function void settle(qps_expect item, int alternative);
+    foreach (pending[i])
+    if (pending[i] == item) begin
+      pending.delete(i);
+      break;
+    end
+    item.met_alt = alternative;
+    item.resolved = 1'b1;
+    qps_report::pass();
+    done.push_back(item);
+    model.met(item, alternative);
+  endfunction
+
   function void add_record(int port, int reason);
     if (!records.exists(port) || !records[port].exists(reason)) records[port][reason] = 0;
     records[port][reason]++;

@@ -79,8 +79,11 @@ class qps_traffic;
         qps_address_map::device_id(port, function_number);
   endfunction
 
+  // The configuration agent also requests as 0000 with tags 00 to 1f, so the root complex's
+  // traffic keeps out of that range to avoid taking the agent's completions for its own
   function bit [7:0] tag(int port);
     next_tag[port]++;
+    if (port == 0 && next_tag[port] < 8'h20) next_tag[port] = 8'h20;
     return next_tag[port];
   endfunction
 
@@ -312,12 +315,58 @@ class qps_test_random_events extends qps_test_random;
   int event_count[string];
   bit moved_bus[NUM_PORTS];
   bit closed_window[NUM_PORTS];
+  longint last_accept[NUM_PORTS];
+  longint progress_limit;
 
   function new();
     super.new("random_events");
     transactions = 1500;
     event_percent = 3;
+    progress_limit = 100_000;
   endfunction
+
+  // Note the last accepted transmit beat of every port, and end a test that has stopped
+  // moving. No beat in either direction for the progress limit while TLPs are still owed or
+  // waiting to be sent is a hang, which the cycle watchdog would find only much later.
+  task watch_progress();
+    longint last_progress = qps_report::cycle;
+    int sent_before[NUM_PORTS];
+    forever begin
+      bit waiting = env.sb.outstanding() > 0;
+      env.wait_cycles(1);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (env.dll[p].tx.accepted_now) begin
+          last_accept[p] = qps_report::cycle;
+          last_progress = qps_report::cycle;
+        end
+        if (env.dll[p].rx.sent_count != sent_before[p]) last_progress = qps_report::cycle;
+        sent_before[p] = env.dll[p].rx.sent_count;
+        if (env.dll[p].rx.pending.size() > 0) waiting = 1'b1;
+      end
+      if (!waiting || env.in_reset) last_progress = qps_report::cycle;
+      if (qps_report::cycle - last_progress > progress_limit) begin
+        qps_report::error($sformatf(
+                          "%s: no beat sent or received for %0d cycles, %0d deliveries expected",
+                          name,
+                          progress_limit,
+                          env.sb.outstanding()
+                          ));
+        env.dump_state();
+        foreach (env.sb.pending[i])
+        if (i < 8) qps_report::info($sformatf("still expected: %s", env.sb.pending[i].sprint()));
+        $display("%s: %0d passed, %0d failed", name, qps_report::passed, qps_report::failed);
+        $fatal(1, "%s: no progress", name);
+      end
+    end
+  endtask
+
+  virtual task body();
+    for (int p = 0; p < NUM_PORTS; p++) last_accept[p] = -1;
+    fork
+      watch_progress();
+    join_none
+    super.body();
+  endtask
 
   virtual task between(int count);
     int pick;
@@ -476,10 +525,13 @@ class qps_test_random_events extends qps_test_random;
       end
     endcase
 
-    // Requests right behind it meet the containment of a downstream port
+    // Requests right behind it meet the containment of a downstream port. Those still queued
+    // in the port model when the containment takes the link down go out on the new link.
     void'(send(port, tlp, profile.gap_percent));
     for (int i = $urandom_range(3, 0); i > 0; i--) void'(send(port, random_request(port)));
-    while (!env.dll[port].rx.idle()) env.wait_cycles(1);
+    for (int waited = 0; !env.dll[port].rx.idle() && env.dll[port].link_up && waited < 20000;
+         waited++)
+    env.wait_cycles(1);
     if (port != 0) release_if_contained(port);
   endtask
 
@@ -575,7 +627,8 @@ class qps_test_random_events extends qps_test_random;
           ));
     void'(send(port, random_request(port)));
     write = send(0, new_mem_write(address_in(port, 1, 4096), 512, traffic.requester(0)), 10);
-    while (write.start_cycle == 0 && !write.sent) env.wait_cycles(1);
+    for (int waited = 0; write.start_cycle == 0 && !write.sent && waited < 20000; waited++)
+    env.wait_cycles(1);
     env.wait_cycles($urandom_range(20, 0));
     env.dll[port].enable_link = 1'b0;
     env.wait_cycles($urandom_range(400, 40));
@@ -604,15 +657,19 @@ class qps_test_random_events extends qps_test_random;
     int port = open_downstream();
     int timeout = 400;
     longint stall_cycle;
+    longint timer_start;
     longint first_sop;
     longint disable_cycle = -1;
     qps_rx_item first;
     if (port < 0) return;
     count_event("egress stall");
     write_bridge(port, REG_STALL_TIMEOUT, timeout);
-    while (!env.dll[port].rx.idle()) env.wait_cycles(1);
+    for (int waited = 0; !env.dll[port].rx.idle() && waited < 20000; waited++) env.wait_cycles(1);
     env.dll[port].tx.stall = 1'b1;
     stall_cycle = qps_report::cycle;
+
+    // A TLP already waiting on the drive's credits runs the timer from the last accepted beat
+    timer_start = (last_accept[port] >= 0) ? last_accept[port] : stall_cycle;
     first = send(0, new_mem_write(address_in(port, 0, 64), 256, traffic.requester(0)));
     void'(send(0, new_mem_read(address_in(port, 0, 64), 64, traffic.requester(0), traffic.tag(0))));
     void'(send(0, new_mem_write(address_in(port, 1, 64), 64, traffic.requester(0))));
@@ -624,14 +681,15 @@ class qps_test_random_events extends qps_test_random;
       env.wait_cycles(1);
       if (env.dll[port].vif.cb.link_disable === 1'b1) disable_cycle = qps_report::cycle;
     end
-    qps_report::check(disable_cycle >= stall_cycle + timeout &&
+    qps_report::check(disable_cycle >= timer_start + timeout &&
                           disable_cycle <= first_sop + timeout + 32 + 16 + 16, $sformatf(
-                      "%s: stall of port %0d from cycle %0d closed it at %0d, expected %0d to %0d",
+                      "%s: stall of port %0d from cycle %0d (last beat %0d) closed it at %0d, expected %0d to %0d",
                       name,
                       port,
                       stall_cycle,
+                      last_accept[port],
                       disable_cycle,
-                      stall_cycle + timeout,
+                      timer_start + timeout,
                       first_sop + timeout + 64
                       ));
     if (disable_cycle >= 0) begin

@@ -147,16 +147,17 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 |---|---|---|
 | Transmit gaps: `throughput`, `slow_drive`, `throughput_pool_drained` (storage), `random` (both, seeds 1 to 3), `random_events` (both), `credit_wrap`, `nullify_cut_through`, `reset`, `reset_mid_traffic` (both), `hot_reset_mid_traffic`, `nullify_stalled_window`, `truncated_tlp` (storage) | failing test | Transmit valid drops between sop and eop of TLPs whose source is good, on x4-to-x8 and x8-to-x8 paths. Traces put it on egress line reads that lose their bank to a write of the same cycle, because writes have priority, so the egress line buffer runs dry. A start threshold derived from the source's negotiated rate and a deeper x8 line buffer were designed but are not in the RTL, because the egress unit testbench failed with them. The throughput targets are met. |
 | INTx aggregation at the top level | not built | Assert_INTx and Deassert_INTx messages are flagged by routing and the upstream egress has an INTx event output wired to the configuration unit, but the egress does not yet consume the messages, so a drive's message is forwarded upstream unchanged. `intx_aggregate` and `intx_behind_credits` (both builds) fail on it, and SR-4 is covered by the configuration unit testbench only. |
-| `random_events` (storage seed 1 and the runs above) | failing test | A TLP whose sop follows the eop of a malformed TLP on a downstream port is forwarded instead of dropped as CONTAINED, up to 7 cycles after the trigger. |
-| `random_events` (storage seed 3) | failing test | After port 2 is released the test stops making progress until its cycle watchdog ends it at cycle 4,000,000, about ten minutes of wall time. The cause of the stall is not found. |
+| `random_events` (both builds, seeds 1 to 3) | failing test | A TLP whose sop comes 1 to 7 cycles after the eop of a malformed or overflowing TLP on a downstream port is forwarded instead of dropped as CONTAINED, which also changes the record counters read at the end. In the accelerator build, seed 2 ends at the egress assertion of `close_reopen_pulse`. |
+| `random_events` (storage seed 3) | failing test | After an upstream link-down the upstream port model reports a transmit sop inside a TLP. The switch may take a sop in the cycle the link falls and then drop the TLP at the hot reset, and the port model does not count a TLP whose sop it took with its link down as cut. This is a testbench fault. |
 | `close_reopen_pulse` (accelerator) | failing test | Link Disable set and cleared back to back with reads waiting reopens the port before its egress has drained, which the egress assertion reports. |
-| `containment_figures`, `broadcast_slot_empty` (accelerator) | failing test | A record counter or log register read at the end differs from the model. Not isolated. The containment figures themselves are met. |
+| `broadcast_slot_empty` (accelerator) | failing test | A record counter or log register read at the end differs from the model. Not isolated. |
 | `bus_reprogram` (storage) | failing test | A completion left port 2 after a later completion of its path while bridge 1's subordinate range was widened over bridge 2's. Not isolated between switch and scoreboard. |
 | `config_regs` (storage) | failing test | The model expects Assert_INTC for a bridge's own INTA only after the completion of the enabling write, but the specification lets it leave as soon as the write takes effect. |
 | Unit testbench `ingress`, seed 2 | failing test | The assertion that a class holds no more header-store entries than its header credits in use plus the spares fires on the storage upstream port. Seed 2 passed before the ingress data-register, pack-slot and credit-rule changes, and the cause is not found. Seeds 1 and 3 pass. |
 | Two triggers in one cycle on one port | not tested | Distinct triggers of one port cannot be aligned to one cycle from the port models, so `containment_two_ports` contains two ports in the same cycle instead. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
+| Log FIFO after a port closes | weakness | The switch writes the PORT_CLOSED records of a closing port in an order the specification leaves open, so the model stops comparing a log's FIFO registers once two different records may have landed in either order. The record counters are still compared. |
 | Configuration write under traffic | weakness | The model accepts either value for a TLP received between a configuration write and its completion only when both values forward it, so `bus_reprogram` moves windows and bus ranges only between ports, and `random_events` reprograms them only once traffic has settled. |
 | Ordering cover point | gap | No configuration-write completion of the switch passing posted TLPs was seen in the random tests. |
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
