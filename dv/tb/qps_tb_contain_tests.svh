@@ -1457,6 +1457,152 @@ class qps_test_reopen_before_link_up extends qps_contain_test;
   endtask
 endclass
 
+// A write from the drive is open at a stall trigger. Its tail is first cut by the link-down of
+// the containment, then, with the drive's link held up longer, arrives malformed mid-drain.
+class qps_test_trigger_mid_drain extends qps_contain_test;
+  int port;
+  int host_writes;
+
+  function new();
+    super.new("trigger_mid_drain");
+    port = 1;
+  endfunction
+
+  // The drive stops returning NP credits on request and leaves its reads unanswered
+  virtual function void prepare();
+    env.dll[port].tx.init_h[CLASS_NP] = 2;
+    env.dll[port].tx.init_d[CLASS_NP] = 2;
+    env.endpoint[port].auto_complete  = 1'b0;
+  endfunction
+
+  virtual function void on_delivered(int at, qps_tlp tlp);
+    super.on_delivered(at, tlp);
+    if (at == 0 && tlp.is_mem_write() && tlp.address == qps_address_map::host_address(3))
+      host_writes++;
+  endfunction
+
+  task reason_count(int reason, output int count);
+    bit [31:0] value;
+    read_bridge(port, REG_REASON_COUNT0 + 4 * reason, value);
+    count = int'(value);
+  endtask
+
+  task round(bit hold_link, int first_tag);
+    int reads = initial_header_credits(0, CLASS_NP) + 2;
+    int timeout = 600;
+    int owed;
+    int answered;
+    int nullified_before;
+    int contained_before;
+    int malformed_before;
+    int contained_after;
+    int malformed_after;
+    string label = hold_link ? "malformed tail mid-drain" : "tail cut by the link-down";
+    longint start;
+    longint earliest;
+    longint latest;
+    longint last_answer;
+    qps_rx_item last;
+    qps_rx_item write;
+    qps_tlp bad;
+    note($sformatf("%s: %0d reads toward port %0d, two of them within its NP credits", label,
+                   reads, port));
+    env.dll[port].down_delay = hold_link ? 120 : 0;
+    reason_count(REASON_CONTAINED, contained_before);
+    reason_count(REASON_MALFORMED, malformed_before);
+    write_bridge(port, REG_STALL_TIMEOUT, timeout);
+
+    // Two reads reach the drive and the rest wait in the switch, which runs the stall timer
+    env.dll[port].tx.hold_class[CLASS_NP] = 1'b1;
+    send_reads(port, reads, first_tag, 64, last);
+    env.wait_sent(last);
+    env.wait_cycles(40);
+    start = (last_accept[port] > first_read.start_cycle + 1) ? last_accept[port] :
+        first_read.start_cycle + 1;
+    earliest = start + timeout;
+    latest = earliest + 32;
+    note($sformatf("stall trigger due between cycles %0d and %0d", earliest, latest));
+    env.model.set_error(port, KIND_STALL);
+    env.model.trigger(port, TRIGGER_STALL, latest);
+
+    // The drive's write starts before the earliest trigger cycle and would end after the latest
+    while (qps_report::cycle < earliest - 14) env.wait_cycles(1);
+    nullified_before = env.dll[0].tx.nullified_count;
+    bad = new_mem_write(qps_address_map::host_address(3), 512, device(port));
+    bad.frame_extra = 1;
+    write = new(bad);
+    write.stall_before_last = 60;
+    env.send_item(port, write);
+    env.wait_sent(write);
+    note($sformatf("malformed write from port %0d open from cycle %0d to %0d%s", port,
+                   write.start_cycle, write.end_cycle, write.aborted ? ", cut by its link" : ""));
+    check(write.start_cycle < earliest, $sformatf(
+          "%s: the write started in cycle %0d, after the earliest trigger cycle", label,
+          write.start_cycle));
+    check(write.aborted != hold_link, $sformatf("%s: the write %s", label,
+                                               write.aborted ? "was cut by the link-down" :
+                                               "ended before the link-down"));
+    if (hold_link)
+      check(write.end_cycle > latest, $sformatf(
+            "%s: the write ended in cycle %0d, before the latest trigger cycle", label,
+            write.end_cycle));
+
+    // The drain answers every waiting read once and in time
+    wait_answers(first_tag, reads);
+    env.wait_cycles(300);
+    owed_answers(first_tag, reads, owed, answered, last_answer);
+    $display("MEASURED containment egress stall with a %s, port %0d: %0d queued requests answered, last between %0d and %0d cycles after the trigger (target at most 256)",
+             label, port, answered, last_answer - latest, last_answer - earliest);
+    check(answered == owed, $sformatf("%s: %0d of %0d waiting reads answered", label, answered,
+                                      owed));
+    check(last_answer - latest <= 256, $sformatf(
+          "%s: the last answer left %0d cycles after the latest trigger cycle", label,
+          last_answer - latest));
+    check(last_accept[port] < latest + 16, $sformatf("%s: a beat crossed the port after the trigger",
+                                                     label));
+    for (int t = first_tag; t < first_tag + reads; t++)
+    if (answer_count.exists(t))
+      check(answer_count[t] == 1, $sformatf("%s: read tag %02h got %0d completions", label, t,
+                                            answer_count[t]));
+    check(host_writes == 0, $sformatf("%s: the write reached the host", label));
+    check(env.dll[0].tx.nullified_count - nullified_before <= 1, $sformatf(
+          "%s: more than one nullified ending at port 0", label));
+
+    // Only the stall latched containment. A cut write is nullified and has no record, and a
+    // malformed tail gets a MALFORMED record even though the port was contained when it came.
+    read_expect(port, REG_CTN_STS, 32'h0000_003f, 32'h0000_0021, {"QPS_CTN_STS, ", label});
+    read_expect(port, REG_ERR_STS, 32'h0000_0081, hold_link ? 32'h0000_0081 : 32'h0000_0080,
+                {"QPS_ERR_STS, ", label});
+    reason_count(REASON_CONTAINED, contained_after);
+    reason_count(REASON_MALFORMED, malformed_after);
+    note($sformatf("%s: %0d CONTAINED and %0d MALFORMED records at port %0d", label,
+                   contained_after - contained_before, malformed_after - malformed_before, port));
+    check(contained_after == contained_before, $sformatf(
+          "%s: %0d CONTAINED records, expected none", label, contained_after - contained_before));
+    check(malformed_after - malformed_before == (hold_link ? 1 : 0), $sformatf(
+          "%s: %0d MALFORMED records, expected %0d", label, malformed_after - malformed_before,
+          hold_link ? 1 : 0));
+
+    // Release, then ordinary traffic on the new link
+    env.dll[port].tx.hold_class[CLASS_NP] = 1'b0;
+    env.endpoint[port].auto_complete = 1'b1;
+    settle();
+    release_port(port);
+    write_bridge(port, REG_STALL_TIMEOUT, 32'h0001_0000);
+    exercise(port, first_tag + 32);
+    env.endpoint[port].auto_complete = 1'b0;
+  endtask
+
+  virtual task body();
+    configure();
+    start_watch();
+    round(1'b0, 8'h40);
+    round(1'b1, 8'h80);
+    env.dll[port].down_delay = 0;
+    check_buffer(1'b1, "after the triggers mid-drain");
+  endtask
+endclass
+
 class qps_contain_registry;
   static function qps_test create(string name);
     // Peer completions exist only where peer-to-peer traffic is routed
@@ -1520,6 +1666,10 @@ class qps_contain_registry;
       end
       "reopen_old_credits": begin
         qps_test_reopen_old_credits selected = new();
+        return selected;
+      end
+      "trigger_mid_drain": begin
+        qps_test_trigger_mid_drain selected = new();
         return selected;
       end
       "reopen_before_link_up": begin
