@@ -560,6 +560,10 @@ class qps_dll_tx;
       in_frame = 1'b0;
     end
     if (sop) frame_cut = 1'b0;
+
+    // A TLP whose sop is taken while the link is down is discarded, and a hot reset may end it
+    // without an eop, so it counts as cut
+    if (sop && !link_up_at_edge) frame_cut = 1'b1;
     if (!sop && !in_frame) begin
       qps_report::error($sformatf("port %0d: tx beat outside a TLP", link.port));
       return;

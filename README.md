@@ -148,7 +148,6 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Transmit gaps: `throughput`, `slow_drive`, `throughput_pool_drained` (storage), `random` (both, seeds 1 to 3), `random_events` (both), `credit_wrap`, `nullify_cut_through`, `reset`, `reset_mid_traffic` (both), `hot_reset_mid_traffic`, `nullify_stalled_window`, `truncated_tlp` (storage) | failing test | Transmit valid drops between sop and eop of TLPs whose source is good, on x4-to-x8 and x8-to-x8 paths. Traces put it on egress line reads that lose their bank to a write of the same cycle, because writes have priority, so the egress line buffer runs dry. A start threshold derived from the source's negotiated rate and a deeper x8 line buffer were designed but are not in the RTL, because the egress unit testbench failed with them. The throughput targets are met. |
 | INTx aggregation at the top level | not built | Assert_INTx and Deassert_INTx messages are flagged by routing and the upstream egress has an INTx event output wired to the configuration unit, but the egress does not yet consume the messages, so a drive's message is forwarded upstream unchanged. `intx_aggregate` and `intx_behind_credits` (both builds) fail on it, and SR-4 is covered by the configuration unit testbench only. |
 | `random_events` (both builds, seeds 1 to 3) | failing test | A TLP whose sop comes 1 to 7 cycles after the eop of a malformed or overflowing TLP on a downstream port is forwarded instead of dropped as CONTAINED, which also changes the record counters read at the end. In the accelerator build, seed 2 ends at the egress assertion of `close_reopen_pulse`. |
-| `random_events` (storage seed 3) | failing test | After an upstream link-down the upstream port model reports a transmit sop inside a TLP. The switch may take a sop in the cycle the link falls and then drop the TLP at the hot reset, and the port model does not count a TLP whose sop it took with its link down as cut. This is a testbench fault. |
 | `trigger_mid_drain` (both) | failing test | A TLP that is being received when a stall trigger contains its port is logged as CONTAINED. When the containment's link-down cuts it, the specification makes it nullified without a record, and when its malformed tail arrives while the port is contained, it must be dropped as MALFORMED. |
 | `close_reopen_pulse` (accelerator) | failing test | Link Disable set and cleared back to back with reads waiting reopens the port before its egress has drained, which the egress assertion reports. |
 | `broadcast_slot_empty` (accelerator) | failing test | A record counter or log register read at the end differs from the model. Not isolated. |
