@@ -231,14 +231,13 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 |---|---|---|
 | Transmit gaps: `throughput`, `slow_drive`, `throughput_pool_drained` (storage), `random` (both, seeds 1 to 3), `random_events` (both), `credit_wrap`, `nullify_cut_through`, `reset`, `reset_mid_traffic` (both), `hot_reset_mid_traffic`, `nullify_stalled_window`, `truncated_tlp` (storage) | failing test | Transmit valid drops between sop and eop of TLPs whose source is good, on x4-to-x8 and x8-to-x8 paths. Traces put it on egress line reads that lose their bank to a write of the same cycle, because writes have priority, so the egress line buffer runs dry. A start threshold derived from the source's negotiated rate and a deeper x8 line buffer were designed but are not in the RTL, because the egress unit testbench failed with them. The throughput targets are met. |
 | INTx aggregation at the top level | not built | Assert_INTx and Deassert_INTx messages are flagged by routing and the upstream egress has an INTx event output wired to the configuration unit, but the egress does not yet consume the messages, so a drive's message is forwarded upstream unchanged. `intx_aggregate` and `intx_behind_credits` (both builds) fail on it. They cover swizzling, the OR with the bridges' own INTA, clearing by Link Disable, Secondary Bus Reset, link-down, containment and hot reset, the order behind earlier writes, consumption without host credits, and SR-4. |
-| `random_events` (accelerator, seeds 1 to 3) | failing test | Besides the transmit gaps, seed 1 stops after a malformed TLP contains port 1, because the test waits without bound for the port model to send requests it queued behind the malformed TLP, and those wait for the link that only the release brings back. Seed 2 reads a wrong buffer status at its start and did not finish within the 900 s limit on a loaded machine. Seed 3 meets the stall bound of storage seed 1 and two end-of-test register reads that differ from the model. The late CONTAINED drop is not seen in these runs. |
-| `random_events` (storage) | failing test | Seed 1: the egress stall check wants the port closed no earlier than 400 cycles after the test stops the drive, but a TLP already queued toward the port under backpressure starts the stall timer earlier, so the port closed 2 and 16 cycles before that bound, which is stricter than the specification. Seed 2: the first buffer status read returns 41 free plus 1,057 allocated lines, one configuration read completion is unexpected, and a surprise link-down after Link Disable latches no containment (also seen before the ingress change). Seed 3: the record counters of bridges 2 and 3 read at the end are higher than the model predicts. None of these is isolated. Seed 3 now ends at cycle 69,035. Before the ingress change it stopped making progress (until the cycle watchdog) soon after port 3 was contained at cycle 31,177 by a malformed TLP whose followers were still forwarded, and the last message of its plain log (port 2 released near cycle 21,227) was only where output buffering stopped. That stop is most likely the deadlock of the malformed event described for the accelerator seed 1 run, which this run no longer meets. |
-| `closed_port_bad_tails`, `link_down_reads` (both) | failing test | A second surprise link-down after a Link Disable cycle latches no containment, and one of 16 reads after a reopen gets no completion. Neither is isolated between test, model and RTL. |
-| `containment_figures` (accelerator) | failing test | A record counter or log register read at the end differs from the model. Not isolated. The containment figures themselves are met. |
 | Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until they are disposed of. A run of such TLPs faster than their disposal, while the partner uses every credit, could leave a TLP within credits without an entry, and it would be dropped as OVERFLOW. No test sends such a run. This follows from the cause of the former seed 2 failure of the ingress unit testbench, where three nullified posted TLPs held entries at once. |
+| `random_events` (both builds, seeds 1 to 3) | failing test | A TLP whose sop comes 1 to 7 cycles after the eop of a malformed or overflowing TLP on a downstream port is forwarded instead of dropped as CONTAINED, which also changes the record counters read at the end. In the accelerator build, seed 2 ends at the egress assertion of `close_reopen_pulse`. |
+| `trigger_mid_drain` (both) | failing test | A TLP that is being received when a stall trigger contains its port is logged as CONTAINED. When the containment's link-down cuts it, the specification makes it nullified without a record, and when its malformed tail arrives while the port is contained, it must be dropped as MALFORMED. |
 | Two triggers in one cycle on one port | not tested | Distinct triggers of one port cannot be aligned to one cycle from the port models, so `containment_two_ports` contains two ports in the same cycle instead. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
+| Log FIFO after a port closes | weakness | The switch writes the PORT_CLOSED records of a closing port in an order the specification leaves open, so the model stops comparing a log's FIFO registers once two different records may have landed in either order. The record counters are still compared. |
 | Configuration write under traffic | weakness | The model accepts either value for a TLP received between a configuration write and its completion only when both values forward it, so `bus_reprogram` moves windows and bus ranges only between ports, and `random_events` reprograms them only once traffic has settled. |
 | Interrupts and configuration writes | weakness | The model applies a configuration write to the interrupt state from the cycle its request is received, and clears a port's INTx wires from its Link Disable or Secondary Bus Reset write on. A link event between such a write and its completion, or a wire of a port that loses its devices' INTx at Link Disable and gains its bridge's own INTA from the link change, can legally give messages the model does not accept, so `intx_aggregate` keeps those cases apart. The specification does not say whether Link Disable clears the wires when the write takes effect or when the link goes down. |
 | Ordering cover point | gap | No configuration-write completion of the switch passing posted TLPs was seen in the random tests. |
