@@ -152,8 +152,8 @@ fixes, and rows RF-1 to RF-8 from a review of the landed RTL and testbench.
    * - RF-4
      - The INTx inputs of the configuration unit were tied off, so INTx aggregation and SR-4 did not exist.
      - serious
-     - The token carries an INTx flag from routing and the upstream egress has an INTx event output wired to the configuration unit, whose aggregation, swizzle and closed-port rule are built. The consumption at the head of the upstream posted path is not in the RTL yet.
-     - Configuration unit testbench; top-level tests ``intx_aggregate`` and ``intx_behind_credits`` fail until the consumption is built
+     - The token carries an INTx flag from routing. The upstream egress hides such a token from its scheduler and consumes it at the head of its posted path: it reads the header once the tail is final, pulses ``intx_evt`` to the configuration unit for a good tail, and releases the entry like a delivered TLP, with no credits, beats or record. The message never enters the fetch ring, so it cannot pass the posted TLPs ahead of it. The configuration unit's aggregation, swizzle and closed-port rule are built.
+     - Egress unit testbench (INTx messages toward both upstream egresses, seeds 1 to 3); configuration unit testbench; top-level tests ``intx_aggregate`` and ``intx_behind_credits``
    * - RF-5
      - Error-status logic (status events, error kinds of routing answers, Received System Error) sat in the switch top.
      - minor
@@ -162,7 +162,7 @@ fixes, and rows RF-1 to RF-8 from a review of the landed RTL and testbench.
    * - RF-6
      - Wide data registers were reset, and every output, data included, was gated with the core reset.
      - minor
-     - Only control outputs are gated during reset, data outputs are undefined while their valid is low, and the ingress, routing, configuration and containment units keep data registers out of reset. The egress change is not in the RTL yet.
+     - Only control outputs are gated during reset, data outputs are undefined while their valid is low, and the ingress, routing, configuration and containment units keep data registers out of reset. In the egress the order-queue slots, the line buffer, the header copies, the transmit data, dword count and context, and the INTx event fields are out of reset. The fetch stage still resets its context records, line-read pipeline and the fields of its release, answer and record outputs.
      - ``make synth`` reports the data pins and flop enables a reset synchronizer reaches, per unit (not yet run on this RTL)
    * - RF-7
      - The random test carried no errors, link events or resets.

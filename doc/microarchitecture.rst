@@ -98,6 +98,9 @@ had been recorded at the grant, and then ``lines`` is valid. Otherwise the
 reader uses the live context, which it must have watched since the grant
 cycle. Readers are the egresses (numbered by port) and the generator
 (number N+1). Each store has one read port, shared by a round-robin arbiter.
+The store keeps nothing of an ungranted request, so a reader can replace it
+with another before the grant (the upstream egress does so for INTx
+consumption).
 
 Release
 ~~~~~~~
@@ -113,6 +116,33 @@ counted. A store can take a release from every reader in one cycle.
 A request answered by the switch has the generator as its only reader. The
 generator releases the request entry when the egress has released the
 generator's completion, so the request keeps its NP credit until then.
+
+INTx consumption
+~~~~~~~~~~~~~~~~
+
+Routing sets ``intx`` in the token of an Assert_INTx or Deassert_INTx
+message from a downstream port, which is queued on the posted path toward
+port 0. The upstream egress hides such a head from its scheduler, so the
+message never takes a context, a credit or a transmit beat. One message at a
+time is taken from the posted heads of the downstream paths, by round robin.
+It is popped like a picked token, which refuses a take-back in the same
+cycle, and it can only reach the head after every posted TLP ahead of it on
+its path has been picked. The egress waits until the source's live context no
+longer shows the entry open, reads the header on its own header read port
+when the fetch stage is not using it, and reads again if the tail was not yet
+final. A good tail gives one ``intx_evt`` pulse (``port`` the source,
+``intx`` the message code bits 1:0, ``level`` high for Assert_INTx). A bad
+tail gives none. Either way the egress releases the entry with no freed
+lines and ``abandoned`` clear, in the first cycle in which the fetch stage
+does not drive ``release_out``, so the ingress returns its credits as for a
+delivered TLP and writes no record of its own.
+
+A message consumed in this way can take effect before the posted TLPs ahead of
+it have left the switch, but never ahead of them upstream. Those TLPs are
+already in the fetch ring, the ring transmits in order, and the Assert_INTx
+or Deassert_INTx that the configuration unit builds from the event enters
+the ring only later, through the generator path. Header reads of the fetch
+stage have priority, so under a pick in every cycle the consumption waits.
 
 Line store
 ~~~~~~~~~~

@@ -89,6 +89,10 @@ module qps_egress
   logic       [QPS_CLASSES-1:0] head_order_ok[NSRC];
   logic       [QPS_CLASSES-1:0] head_removed [NSRC];
   logic                         queue_empty;
+  logic       [QPS_CLASSES-1:0] sched_pop    [NSRC];
+  logic       [QPS_CLASSES-1:0] sched_valid  [NSRC];
+  logic       [QPS_CLASSES-1:0] consume_pop  [NSRC];
+  logic                         consume_idle;
 
   qps_order_queue #(
       .CFG(CFG),
@@ -126,7 +130,7 @@ module qps_egress
       drained  <= 1'b1;
     end else begin
       closed_q <= closing;
-      drained  <= !port_open && queue_empty && fetch_idle;
+      drained  <= !port_open && queue_empty && fetch_idle && consume_idle;
     end
   end
 
@@ -149,11 +153,11 @@ module qps_egress
   ) u_sched (
       .clk(clk),
       .rst_n(rst_n),
-      .head_valid(head_valid),
+      .head_valid(sched_valid),
       .head_token(head_token),
       .head_order_ok(head_order_ok),
       .head_removed(head_removed),
-      .pop(pop),
+      .pop(sched_pop),
       .pick_valid(pick_valid),
       .pick_drain(pick_drain),
       .pick_src(pick_src),
@@ -175,6 +179,8 @@ module qps_egress
   );
 
   // Fetch and beat control
+  hdr_rd_req_t              fetch_hdr_req;
+  release_t                 fetch_release;
   logic                     beat_load;
   logic                     beat_sop;
   logic                     beat_eop;
@@ -224,10 +230,10 @@ module qps_egress
       .contain_ca(port_contained && snap[PORT].contain_cpl_ca),
       .idle(fetch_idle),
       .live_in(live_in),
-      .hdr_rd_req(hdr_rd_req),
+      .hdr_rd_req(fetch_hdr_req),
       .hdr_rd_gnt(hdr_rd_gnt),
       .hdr_rd_rsp(hdr_rd_rsp),
-      .release_out(release_out),
+      .release_out(fetch_release),
       .line_rd_req(line_rd_req),
       .line_rd_gnt(line_rd_gnt),
       .line_rd_rsp(line_rd_rsp),
@@ -297,8 +303,180 @@ module qps_egress
       .accept_ctx(accept_ctx)
   );
 
-  // INTx consumption is not built yet
-  assign intx_evt = '0;
+  // INTx consumption at the head of the posted paths
+  if (PORT == 0) begin : g_intx
+    localparam int unsigned SRC_IDX_W = $clog2(NSRC);
+    localparam int unsigned PORT_IDX_W = $clog2(NPORTS);
+
+    typedef enum logic [2:0] {
+      INTX_IDLE,
+      INTX_TAIL,
+      INTX_READ,
+      INTX_WAIT,
+      INTX_RELEASE
+    } intx_state_e;
+
+    intx_state_e                      state;
+    logic        [   NPORTS-1:0]      candidate;
+    logic        [   NPORTS-1:0]      choice;
+    logic                             take;
+    logic        [  QPS_SRC_W-1:0]    src;
+    logic        [QPS_ENTRY_W-1:0]    entry;
+    logic        [QPS_HDR_RD_LAT-1:0] read_pipe;
+    logic                             read_grant;
+    logic                             tail_open;
+    hdr_rd_rsp_t                      rsp;
+    logic        [            7:0]    code;
+    logic                             evt_valid;
+    logic        [ QPS_PORT_W-1:0]    evt_port;
+    logic        [            2:0]    evt_code;
+
+    // Downstream posted heads holding an INTx message
+    always_comb begin
+      candidate = '0;
+      for (int s = 1; s < NPORTS; s++)
+      candidate[s] = head_valid[s][QPS_CLS_P] && head_token[s][QPS_CLS_P].intx
+          && sched_pop[s] == '0;
+      take = state == INTX_IDLE && candidate != '0;
+    end
+
+    qps_rr_arb #(
+        .N(NPORTS)
+    ) u_arb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .request(candidate),
+        .advance(take),
+        .grant(choice)
+    );
+
+    // Hide INTx heads from the scheduler and pop the chosen one
+    always_comb begin
+      for (int s = 0; s < NSRC; s++) begin
+        sched_valid[s] = head_valid[s];
+        consume_pop[s] = '0;
+        if (s > 0 && s < NPORTS && head_token[s][QPS_CLS_P].intx)
+          sched_valid[s][QPS_CLS_P] = 1'b0;
+        if (s < NPORTS && take && choice[s]) consume_pop[s][QPS_CLS_P] = 1'b1;
+      end
+    end
+
+    // Read the header once the tail of the message is final
+    assign tail_open = live_in[PORT_IDX_W'(src)].active && live_in[PORT_IDX_W'(src)].entry == entry
+        && live_in[PORT_IDX_W'(src)].state == QPS_TAIL_OPEN;
+    assign read_grant = state == INTX_READ && !fetch_hdr_req.valid
+        && hdr_rd_gnt[SRC_IDX_W'(src)];
+    assign rsp = hdr_rd_rsp[SRC_IDX_W'(src)];
+    assign code = qps_hdr_dw(rsp.hdr.hdr, 1)[7:0];
+
+    always_comb begin
+      hdr_rd_req = fetch_hdr_req;
+      if (!fetch_hdr_req.valid && state == INTX_READ) begin
+        hdr_rd_req = '0;
+        hdr_rd_req.valid = 1'b1;
+        hdr_rd_req.store = src;
+        hdr_rd_req.entry = entry;
+      end
+    end
+
+    // The fetch release has the port, so the consumed entry waits a cycle behind it
+    always_comb begin
+      release_out = fetch_release;
+      if (!fetch_release.valid && state == INTX_RELEASE) begin
+        release_out = '0;
+        release_out.valid = 1'b1;
+        release_out.store = src;
+        release_out.entry = entry;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state <= INTX_IDLE;
+        src <= '0;
+        entry <= '0;
+        read_pipe <= '0;
+        evt_valid <= 1'b0;
+      end else begin
+        read_pipe <= {read_pipe[QPS_HDR_RD_LAT-2:0], read_grant};
+        evt_valid <= 1'b0;
+        case (state)
+          INTX_IDLE: begin
+            if (take) begin
+              state <= INTX_TAIL;
+              for (int s = 1; s < NPORTS; s++) begin
+                if (choice[s]) begin
+                  src   <= QPS_SRC_W'(s);
+                  entry <= head_token[s][QPS_CLS_P].entry;
+                end
+              end
+            end
+          end
+          INTX_TAIL: if (!tail_open) state <= INTX_READ;
+          INTX_READ: if (read_grant) state <= INTX_WAIT;
+          INTX_WAIT: begin
+            // A tail still open at the read is read again once final
+            if (read_pipe[QPS_HDR_RD_LAT-1]) begin
+              if (!rsp.final_valid) state <= INTX_TAIL;
+              else state <= INTX_RELEASE;
+              evt_valid <= rsp.final_valid && rsp.lines.state == QPS_TAIL_GOOD;
+            end
+          end
+          default: if (!fetch_release.valid) state <= INTX_IDLE;
+        endcase
+      end
+    end
+
+    // Event fields, undefined while valid is low
+    always_ff @(posedge clk) begin
+      if (read_pipe[QPS_HDR_RD_LAT-1]) begin
+        evt_port <= QPS_PORT_W'(src);
+        evt_code <= code[2:0];
+      end
+    end
+
+    always_comb begin
+      intx_evt = '0;
+      intx_evt.valid = evt_valid;
+      intx_evt.port = evt_port;
+      intx_evt.intx = evt_code[1:0];
+      intx_evt.level = !evt_code[2];
+    end
+
+    assign consume_idle = state == INTX_IDLE;
+
+`ifndef SYNTHESIS
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_pipe[QPS_HDR_RD_LAT-1] |-> rsp.valid && 32'(rsp.reader) == PORT)
+    else $error("qps_egress: INTx header response missing");
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_pipe[QPS_HDR_RD_LAT-1] && rsp.final_valid |-> code[7:3] == 5'b00100)
+    else $error("qps_egress: consumed message is not Assert_INTx or Deassert_INTx");
+`endif
+
+  end else begin : g_no_intx
+    assign sched_valid = head_valid;
+    assign consume_pop = '{default: '0};
+    assign consume_idle = 1'b1;
+    assign hdr_rd_req = fetch_hdr_req;
+    assign release_out = fetch_release;
+    assign intx_evt = '0;
+
+`ifndef SYNTHESIS
+    for (genvar s = 0; s < NSRC; s++) begin : g_check
+      for (genvar c = 0; c < QPS_CLASSES; c++) begin : g_class
+        assert property (@(posedge clk) disable iff (!rst_n)
+            head_valid[s][c] |-> !head_token[s][c].intx)
+        else $error("qps_egress: INTx message queued toward a downstream port");
+      end
+    end
+`endif
+
+  end
+
+  for (genvar s = 0; s < NSRC; s++) begin : g_pop
+    assign pop[s] = sched_pop[s] | consume_pop[s];
+  end
 
   // Stall timer: open, something queued and no beat accepted
   logic [STALL_W-1:0] stall_count;
