@@ -94,22 +94,22 @@ module qps_egress_beat
       tx_sop <= 1'b0;
       tx_eop <= 1'b0;
       tx_nullify <= 1'b0;
-      tx_dwords <= '0;
-      tx_ctx <= '0;
     end else if (ready) begin
       tx_valid <= load;
       if (load) begin
         tx_sop <= load_sop;
         tx_eop <= load_eop;
         tx_nullify <= load_nullify;
-        tx_dwords <= load_dwords;
-        tx_ctx <= load_ctx;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ready && load) tx_data <= masked;
+    if (ready && load) begin
+      tx_data <= masked;
+      tx_dwords <= load_dwords;
+      tx_ctx <= load_ctx;
+    end
   end
 
   // Keep the last dwords of a line for the next chunk
