@@ -204,7 +204,10 @@ Port state
 the port. ``contain_drop`` makes an ingress drop everything it receives.
 ``fc_enable`` allows an ingress to raise ``fc_valid``. ``quiescent`` says an
 ingress holds no entry or line, and ``drained`` says a closed egress holds
-no token. After a close, ``fc_enable`` rises at least three cycles after the
+no token, no picked TLP, no beat in its transmit register, no generator
+request and no INTx message being consumed. ``drained`` is taken from the
+current state, not registered, so a token that arrives in the cycle in which
+the port reopens is sent on the new link. After a close, ``fc_enable`` rises at least three cycles after the
 last close or release event, in a cycle after one in which the port was
 quiescent and drained, and only when its ``link_up`` and ``fc_limit_valid``
 have both been seen low since the close.

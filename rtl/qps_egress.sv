@@ -125,14 +125,13 @@ module qps_egress
   assign closing = !open;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      closed_q <= 1'b1;
-      drained  <= 1'b1;
-    end else begin
-      closed_q <= closing;
-      drained  <= !port_open && queue_empty && fetch_idle && consume_idle;
-    end
+    if (!rst_n) closed_q <= 1'b1;
+    else closed_q <= closing;
   end
+
+  // Drained is taken from the current state, because containment reopens the port in the next
+  // cycle. A token that arrives in that cycle is sent on the new link.
+  assign drained = !port_open && queue_empty && fetch_idle && consume_idle;
 
   // Scheduler
   logic                         pick_valid;
@@ -498,7 +497,7 @@ module qps_egress
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(port_open) |-> drained)
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(port_open) |-> $past(drained))
   else $error("qps_egress: port reopened before the egress drained");
   assert property (@(posedge clk) disable iff (!rst_n) beat_load && beat_sop |-> open)
   else $error("qps_egress: TLP started on a closed port");
