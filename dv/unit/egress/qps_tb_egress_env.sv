@@ -143,6 +143,12 @@ module qps_tb_egress_env
   int                 t_freed        [       MAXT];
   bit                 t_cfg_write    [       MAXT];
   longint             t_enq_cycle    [       MAXT];
+  bit                 t_intx         [       MAXT];
+  bit                 t_evt          [       MAXT];
+  longint             t_pop_cycle    [       MAXT];
+  int                 pop_src        [          $];
+  int                 pop_cls        [          $];
+  int                 pop_entry      [          $];
 
   // Source models
   int                 entry_tlp      [       NSRC] [          ENTRIES];
@@ -203,6 +209,7 @@ module qps_tb_egress_env
   bit          prev_tx_valid;
   bit          prev_accept;
   bit          prev_port_open;
+  bit          drained_last;
 
   // Statistics
   int          n_delivered;
@@ -214,6 +221,8 @@ module qps_tb_egress_env
   int          n_gaps;
   int          n_wraps;
   int          n_stall_bad;
+  int          n_intx;
+  int          n_intx_evt;
 
   // Weighted share windows
   bit          src_on         [NSRC];
@@ -397,6 +406,10 @@ module qps_tb_egress_env
     hdr = qps_hdr_set_dw(hdr, 1, {t_id[id], 16'(qps_hdr_dw(hdr, 1))});
     hdr = qps_hdr_set_dw(hdr, 2, {qps_hdr_dw(hdr, 2) [31:16], 16'(id)});
     if (!hdr4) hdr[127:96] = $urandom;
+    t_intx[id] = PORT == 0 && s > 0 && s < NPORTS && c == QPS_CLS_P && tlp_type == 5'b10100
+        && $urandom_range(1) == 0;
+    if (t_intx[id])
+      hdr = qps_hdr_set_dw(hdr, 1, {qps_hdr_dw(hdr, 1) [31:8], 8'h20 + 8'($urandom_range(7))});
     t_hdr[id] = hdr;
     t_src[id] = s;
     t_cls[id] = qps_class_e'(c);
@@ -427,6 +440,7 @@ module qps_tb_egress_env
     t_token[id].shared = (s == 0) && (c == QPS_CLS_P) && ($urandom_range(15) == 0)
         && (fixed_payload == 0);
     t_token[id].id_hash = qps_id_hash(t_id[id]);
+    t_token[id].intx = t_intx[id];
 
     // Tail plan
     t_plan[id] = QPS_TAIL_GOOD;
@@ -464,6 +478,8 @@ module qps_tb_egress_env
     t_src_done[id] = 1'b0;
     t_freed[id] = 0;
     t_enq_cycle[id] = cycle;
+    t_evt[id] = 1'b0;
+    t_pop_cycle[id] = -1;
     take_lines(id);
     entry_tlp[s][entry] = id;
     outstanding[s][c]++;
@@ -479,6 +495,7 @@ module qps_tb_egress_env
       int u = pending[s][i];
       if (u >= id) break;
       if (t_sop[u] || t_taken[u] || t_released[u] || t_gen[u]) continue;
+      if (t_intx[u] && t_pop_cycle[u] >= 0) continue;
       if (t_cls[u] == t_cls[id]) begin
         check(1'b0, $sformatf("TLP %0d passes TLP %0d of its class on path %0d", id, u, s));
       end else if (t_cls[u] == QPS_CLS_P) begin
@@ -537,6 +554,9 @@ module qps_tb_egress_env
       hdr_due[s] = '{default: 1'b0};
     end
     line_due = '{default: 1'b0};
+    pop_src.delete();
+    pop_cls.delete();
+    pop_entry.delete();
     tx_tlp = -1;
     tx_dw = 0;
     reset_credits();
@@ -575,6 +595,29 @@ module qps_tb_egress_env
       end
     end
 
+    // Each event belongs to the oldest good INTx message of its port without one
+    if (intx_evt.valid) begin
+      int found = -1;
+      check(PORT == 0, "INTx event from a downstream egress");
+      foreach (pending[intx_evt.port][i]) begin
+        int u = pending[intx_evt.port][i];
+        if (found < 0 && t_intx[u] && !t_evt[u] && !t_taken[u] && t_final[u]
+            && t_state[u] == QPS_TAIL_GOOD)
+          found = u;
+      end
+      check(found >= 0, $sformatf("INTx event of port %0d without a good message", intx_evt.port));
+      if (found >= 0) begin
+        logic [7:0] code = qps_hdr_dw(t_hdr[found], 1) [7:0];
+        check(t_in_dut[found] && t_pop_cycle[found] >= 0, $sformatf(
+              "INTx event of TLP %0d before it left the order queue", found));
+        check(intx_evt.intx == code[1:0] && intx_evt.level == !code[2], $sformatf(
+              "INTx event of TLP %0d names wire %0d level %0d, message code %02h", found,
+              intx_evt.intx, intx_evt.level, code));
+        t_evt[found] = 1'b1;
+        n_intx_evt++;
+      end
+    end
+
     if (release_out.valid) begin
       int id = entry_tlp[release_out.store][release_out.entry];
       check(id >= 0 && t_in_dut[id], $sformatf(
@@ -591,6 +634,14 @@ module qps_tb_egress_env
                 "TLP %0d released as abandoned after its tail", id));
         else check(t_final[id], $sformatf("TLP %0d released before its tail", id));
         if (stall_episode && bad_state(t_state[id]) && t_hdr_cycle[id] >= 0) n_stall_bad++;
+        if (t_intx[id]) begin
+          check(!release_out.abandoned && t_pop_cycle[id] >= 0, $sformatf(
+                "INTx message %0d released as abandoned or before it left the order queue", id));
+          check(t_evt[id] == (t_state[id] == QPS_TAIL_GOOD), $sformatf(
+                "INTx message %0d with tail %0d released with %0d events", id, t_state[id],
+                t_evt[id]));
+          n_intx++;
+        end
         t_released[id] = 1'b1;
         t_release_cycle[id] = cycle;
         t_rel_abandoned[id] = release_out.abandoned;
@@ -651,6 +702,24 @@ module qps_tb_egress_env
       end
     end
 
+    // Order-queue pops, and the posted TLPs ahead of a consumed INTx message
+    while (pop_src.size() != 0) begin
+      int s = pop_src.pop_front();
+      int c = pop_cls.pop_front();
+      int id = entry_tlp[s][pop_entry.pop_front()];
+      check(id >= 0 && t_pop_cycle[id] < 0, $sformatf("pop of source %0d class %0d not held", s, c));
+      if (id >= 0) begin
+        t_pop_cycle[id] = cycle;
+        if (t_intx[id]) begin
+          foreach (pending[s][i]) begin
+            int u = pending[s][i];
+            if (u < id && t_cls[u] == QPS_CLS_P && !t_taken[u] && t_pop_cycle[u] < 0)
+              check(1'b0, $sformatf("INTx message %0d consumed ahead of posted TLP %0d", id, u));
+          end
+        end
+      end
+    end
+
     // Sources give back what readers are done with
     for (int id = 0; id < t_count; id++) begin
       if (t_src_done[id]) continue;
@@ -674,10 +743,15 @@ module qps_tb_egress_env
         check(cycle <= close_cycle + 16, "transmit beat accepted 16 cycles after the close");
       if (tx_sop) begin
         int id;
+        bit known;
         check(tx_tlp < 0, "sop before the eop of the last TLP");
         id = int'({tx_data[87:80], tx_data[95:88]});
-        check(id < t_count && t_in_dut[id] && !t_sop[id], $sformatf("sop of unknown TLP %0d", id));
-        if (id < t_count && t_in_dut[id] && !t_sop[id]) begin
+        // A bad TLP may be released while its sop waits in the transmit register
+        known = id < t_count && !t_sop[id]
+            && (t_in_dut[id] || (t_released[id] && bad_state(t_state[id])));
+        check(known, $sformatf("sop of unknown TLP %0d", id));
+        if (id < t_count) check(!t_intx[id], $sformatf("INTx message %0d transmitted", id));
+        if (known) begin
           check_order(id);
           if (share_on) count_share(id);
           t_sop[id] = 1'b1;
@@ -877,6 +951,21 @@ module qps_tb_egress_env
     drive_credits();
   endtask
 
+  // Sample order-queue pops at the edge that takes them, since inputs change at the falling edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < NSRC; s++) begin
+        for (int c = 0; c < QPS_CLASSES; c++) begin
+          if (u_dut.pop[s][c]) begin
+            pop_src.push_back(s);
+            pop_cls.push_back(c);
+            pop_entry.push_back(int'(u_dut.head_token[s][c].entry));
+          end
+        end
+      end
+    end
+  end
+
   // Checks once everything has settled
   function automatic void final_checks();
     int unresolved = 0;
@@ -892,7 +981,10 @@ module qps_tb_egress_env
               ));
         continue;
       end
-      if (t_delivered[id]) begin
+      if (t_intx[id] && !t_taken[id]) begin
+        check(t_released[id] && !t_rel_abandoned[id] && !t_logged[id] && !t_sop[id]
+              && t_freed[id] == 0, $sformatf("INTx message %0d not consumed once", id));
+      end else if (t_delivered[id]) begin
         check(t_released[id] && !t_rel_abandoned[id] && !t_logged[id], $sformatf(
               "delivered TLP %0d not released once", id));
         check(t_freed[id] == ((t_cls[id] == QPS_CLS_NP || t_token[id].shared) ? 0 : t_nlines[id]),
@@ -1057,6 +1149,8 @@ module qps_tb_egress_env
     n_gaps = 0;
     n_wraps = 0;
     n_stall_bad = 0;
+    n_intx = 0;
+    n_intx_evt = 0;
     lines_free = QPS_LINES;
     fixed_payload = 0;
     share_on = 1'b0;
@@ -1232,7 +1326,8 @@ module qps_tb_egress_env
           check(1'b0, "port did not drain");
           port_state = PORT_OPEN;
         end
-        if (drained && cycle > close_cycle + 40 && $urandom_range(3) == 0) begin
+        // Reopen on drained of the last cycle, as containment does
+        if (drained_last && cycle > close_cycle + 40 && $urandom_range(3) == 0) begin
           for (int id = 0; id < t_count; id++)
           if (t_in_dut[id] && !t_discarded[id] && t_closed[id] && t_enq_cycle[id] < cycle - 3)
             check(1'b0, $sformatf("drained while TLP %0d is still held", id));
@@ -1263,6 +1358,7 @@ module qps_tb_egress_env
       end
 
       step();
+      drained_last = drained;
     end
 
     // Weighted shares of two or more full sources
@@ -1284,12 +1380,15 @@ module qps_tb_egress_env
     check(stall_seen, "stall timer never fired");
     check(n_delivered > 100 && n_closes > 0 && n_taken > 0 && n_nullified > 0,
           "traffic did not reach every outcome");
+    if (PORT == 0) check(n_intx_evt > 10 && n_intx > n_intx_evt, "too few INTx messages consumed");
     $display(
         "egress %s port %0d: %0d TLPs, %0d delivered, %0d nullified, %0d taken back, %0d logged, %0d answered, %0d closes, %0d header wraps, %0d gaps",
         NAME, PORT, t_count, n_delivered, n_nullified, n_taken, n_logged, n_gen, n_closes, n_wraps,
         n_gaps);
     $display("egress %s port %0d: %0d bad TLPs released during transmit stalls", NAME, PORT,
              n_stall_bad);
+    $display("egress %s port %0d: %0d INTx messages consumed, %0d events", NAME, PORT, n_intx,
+             n_intx_evt);
     finished = 1'b1;
   end
 
