@@ -51,6 +51,9 @@ The following is built and runs at the top level of both builds:
 - Egress scheduling from registered eligibility, generator first and then
   deficit-weighted round robin, partner-credit gating with infinite credits,
   512-to-256-bit conversion, and nullify of a TLP whose source turned bad.
+- INTx virtual wires: a drive's Assert_INTx and Deassert_INTx are consumed
+  at the head of the upstream posted path, aggregated with swizzling and the
+  bridges' own INTA, and sent upstream as messages of the upstream bridge.
 - A generator of UR, CA and configuration completions with one entry per
   requester NP entry, and of error, INTx and MSI messages.
 - One virtual PCI-to-PCI bridge per port with the Type 1 header, the PCI
@@ -230,7 +233,6 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Item | Kind | Reason |
 |---|---|---|
 | Transmit gaps: `throughput`, `slow_drive`, `throughput_pool_drained` (storage), `random` (both, seeds 1 to 3), `random_events` (both), `credit_wrap`, `nullify_cut_through`, `reset`, `reset_mid_traffic` (both), `hot_reset_mid_traffic`, `nullify_stalled_window`, `truncated_tlp` (storage) | failing test | Transmit valid drops between sop and eop of TLPs whose source is good, on x4-to-x8 and x8-to-x8 paths. Traces put it on egress line reads that lose their bank to a write of the same cycle, because writes have priority, so the egress line buffer runs dry. A start threshold derived from the source's negotiated rate and a deeper x8 line buffer were designed but are not in the RTL, because the egress unit testbench failed with them. The throughput targets are met. |
-| INTx aggregation at the top level | not built | Assert_INTx and Deassert_INTx messages are flagged by routing and the upstream egress has an INTx event output wired to the configuration unit, but the egress does not yet consume the messages, so a drive's message is forwarded upstream unchanged. `intx_aggregate` and `intx_behind_credits` (both builds) fail on it. They cover swizzling, the OR with the bridges' own INTA, clearing by Link Disable, Secondary Bus Reset, link-down, containment and hot reset, the order behind earlier writes, consumption without host credits, and SR-4. |
 | Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until they are disposed of. A run of such TLPs faster than their disposal, while the partner uses every credit, could leave a TLP within credits without an entry, and it would be dropped as OVERFLOW. No test sends such a run. This follows from the cause of the former seed 2 failure of the ingress unit testbench, where three nullified posted TLPs held entries at once. |
 | `random_events` (both builds, seeds 1 to 3) | failing test | A TLP whose sop comes 1 to 7 cycles after the eop of a malformed or overflowing TLP on a downstream port is forwarded instead of dropped as CONTAINED, which also changes the record counters read at the end. In the accelerator build, seed 2 ends at the egress assertion of `close_reopen_pulse`. |
 | `trigger_mid_drain` (both) | failing test | A TLP that is being received when a stall trigger contains its port is logged as CONTAINED. When the containment's link-down cuts it, the specification makes it nullified without a record, and when its malformed tail arrives while the port is contained, it must be dropped as MALFORMED. |
@@ -245,7 +247,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | `make coverage` | target not measured | The coverage builds and runs have not completed, so no line or branch figure exists, and the target is not in CI. A probe with `smoke` alone (storage, seed 1) gave 85.9 percent of lines and 75.2 percent of branches. The testbench and RTL contain no SystemVerilog cover points, so that part of the target is missed. |
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
 | Timing closure | not done | `make synth` was not run on this RTL, so the reset-reach and flip-flop figures it now prints are not measured. The last run (accelerator build, earlier RTL) met 575 MHz on data paths, and the storage build missed by 4.6 ps on two endpoints. `make pnr` has not been run. |
-| Reset of egress data registers | not done | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs, but the egress still resets its data registers. |
+| Reset of egress data registers | partial | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs. The egress fetch stage still resets its context records, its line-read pipeline and the fields of its release, answer and record outputs. |
 | CI time | target missed | Before the present build settings, `make test` alone took 1,591 s and `make mutants` 2,148 s from an empty compiler cache. With them, `bash .ci/run` is estimated at 20 to 26 minutes on 8 cores and 56 to 67 minutes on 2 cores (see CI time under Running), not measured, against ten minutes for lint, test and elab and thirty for the whole run. The stalled storage `random_events` run on seed 3 alone keeps `make test` over ten minutes. |
 | Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The top-level model decides forward or answer from the link state when a TLP is received and does not yet accept both outcomes near a link-up, as the specification allows. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof, and a reader's wait for a bank is not bounded because writes have priority. |
