@@ -120,7 +120,9 @@ Line store
 ``line_wr`` offers one 64-byte line. ``line_wr_done`` returns the line used
 for each offered line, in order, after a variable delay bounded by the skid
 depth. ``line_rd_req`` is held until ``line_rd_gnt``, and ``line_rd_rsp``
-carries the data ``QPS_BUF_RD_LAT`` cycles after the grant, in grant order.
+carries the data ``QPS_BUF_RD_LAT`` (3) cycles after the grant, in grant
+order. A request must come from a register, because the grant is decided in
+the cycle it is first presented.
 Frees arrive on any number of ports in one cycle. ``pool_req.grow`` asks for
 one line for the class and ``pool_gnt`` answers in the next cycle.
 ``pool_req.shrink`` gives one line back and is never refused.
@@ -213,8 +215,17 @@ Shared buffer
 ``qps_buffer`` takes one line per writer per cycle into a skid buffer. The
 allocator pairs the skid heads with eligible banks from registered state, so a
 line placed in cycle t is in the bank's write register in t+1 and in the macro
-in t+2. ``line_wr_done`` reports the line in t+1. Reads are granted to banks
-not written in the macro cycle and answer ``QPS_BUF_RD_LAT`` cycles later.
+in t+2. ``line_wr_done`` reports the line in t+1.
+
+A read request presented in cycle t is granted in t unless an earlier reader
+in the rotating order asks for the same bank. The grant is registered, the
+read reaches the macro in t+2, and the data leaves in t+3. Because the macro
+cycle of a read granted in t is the macro cycle of a write placed in t, the
+allocator sees only the eligible banks that no read claims in t, so reads
+never lose their bank to a write. To keep the writers' bound, a cycle in which
+any writer is left waiting makes the next cycle refuse reads of eligible
+banks, and the writers then have at least the three banks of the reserve.
+Reads of banks without a free line are never refused for writers.
 
 ``qps_buffer_pool`` counts the free pool lines and the lines grown by each port
 and class, answers grows in the next cycle in rotating order, and keeps the
@@ -227,8 +238,10 @@ The bank reserve keeps at least three banks eligible in every cycle (an
 assertion in ``qps_buffer``), and the allocator places a line for every waiting
 writer up to the number of eligible banks.
 
-* Accelerator build: three writers never outnumber the eligible banks, so a
-  line waits at most one cycle and the skid holds 1 line.
+* Accelerator build: three writers never outnumber the eligible banks, but
+  reads can claim them. A waiting writer turns reads of eligible banks away in
+  the next cycle, so a line waits at most one cycle and the skid holds 2
+  lines.
 * Storage build: five writers can each offer a line per cycle, the upstream
   writer with any long TLP and an x4 writer only with a run of single-beat TLPs
   that carry payload. While all five offer and only three banks are eligible,
@@ -261,7 +274,7 @@ ingress and the buffer, summed over the instances of a build.
      - What fills it
    * - Buffer skid buffers
      - 20,480 bits (5 x 8 lines)
-     - 1,536 bits (3 x 1 line)
+     - 3,072 bits (3 x 2 lines)
      - The burst of the skid bound above.
    * - Buffer write data pipeline
      - 5,120 bits (5 x 2 lines)

@@ -36,10 +36,11 @@ module qps_buffer
 );
 
   // Skid depth per writer and pool marks
-  // With three writers every waiting line is placed at once, because the bank
-  // reserve keeps three banks eligible. With five writers the depth covers the
-  // burst worked out in the microarchitecture document.
-  localparam int unsigned SKID_DEPTH = (NPORTS <= 3) ? 1 : 8;
+  // With three writers a line waits at most one cycle, because reads give up
+  // the eligible banks in the cycle after a writer waited and the bank reserve
+  // keeps three banks eligible. With five writers the depth covers the burst
+  // worked out in the microarchitecture document.
+  localparam int unsigned SKID_DEPTH = (NPORTS <= 3) ? 2 : 8;
   localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
   localparam int unsigned POOL_LOW_LINES = 8;
   localparam int unsigned POOL_HIGH_LINES = 24;
@@ -61,7 +62,7 @@ module qps_buffer
 
   // Allocation
   logic       [   QPS_BANKS-1:0] eligible;
-  logic       [   QPS_BANKS-1:0] read_wait_q;
+  logic       [   QPS_BANKS-1:0] write_ok;
   logic       [      NPORTS-1:0] place;
   logic       [  QPS_BANK_W-1:0] place_bank    [    NPORTS];
   logic       [   QPS_BANKS-1:0] alloc;
@@ -87,15 +88,19 @@ module qps_buffer
 
   // Read arbitration and pipeline
   logic                          running_q;
+  logic                          hold_reads_q;
   logic       [    WRITER_W-1:0] reader_ptr_q;
   logic       [      NPORTS-1:0] reader_late;
   logic       [  QPS_BANK_W-1:0] rd_bank       [    NPORTS];
   logic       [      NPORTS-1:0] rd_grant;
+  logic       [   QPS_BANKS-1:0] read_claim;
+  logic       [      NPORTS-1:0] stage_q;
+  logic       [  QPS_BANK_W-1:0] stage_bank_q  [    NPORTS];
+  logic       [   QPS_ROW_W-1:0] stage_row_q   [    NPORTS];
   logic       [      NPORTS-1:0] rsp1_q;
   logic       [  QPS_BANK_W-1:0] rsp1_bank_q   [    NPORTS];
   logic       [      NPORTS-1:0] rsp2_q;
   logic       [  QPS_BANK_W-1:0] rsp2_bank_q   [    NPORTS];
-  logic       [   QPS_BANKS-1:0] read_wait_d;
 
   // Frees and accounting
   logic       [  FREE_PORTS-1:0] free_valid_q;
@@ -141,8 +146,7 @@ module qps_buffer
       .rst_n(rst_n),
       .pending(pending),
       .urgent(urgent),
-      .eligible(eligible),
-      .read_wait(read_wait_q),
+      .eligible(write_ok),
       .place(place),
       .place_bank(place_bank),
       .alloc(alloc),
@@ -184,37 +188,53 @@ module qps_buffer
     end
   end
 
-  // Grant reads to banks not written in the macro cycle
+  // Readers on x8 ports come first, because they take a line in every beat
+  function automatic logic [NPORTS-1:0] wide_readers();
+    logic [NPORTS-1:0] wide = '0;
+    for (int r = 0; r < NPORTS; r++) wide[r] = qps_port_width(CFG, r) == QPS_LINE_BITS;
+    return wide;
+  endfunction
+
+  localparam logic [NPORTS-1:0] WIDE_READER = wide_readers();
+
+  // Accept reads one cycle ahead of their bank
+  // An accepted read owns its bank in the macro cycle two cycles later, and the
+  // allocator keeps this cycle's writes, which reach the macros then, off that
+  // bank. In the cycle after a writer had to wait, reads of banks that can take
+  // a write are held back, so the writers keep the bank reserve and their skid
+  // bound.
   always_comb begin
+    read_claim = '0;
     for (int r = 0; r < NPORTS; r++) begin
       reader_late[r] = (WRITER_W'(r) >= reader_ptr_q);
       rd_bank[r] = line_rd_req[r].line[QPS_LINE_W-1-:QPS_BANK_W];
     end
     for (int r = 0; r < NPORTS; r++) begin
-      rd_grant[r] = running_q && line_rd_req[r].valid && !write_next[rd_bank[r]];
+      rd_grant[r] = running_q && line_rd_req[r].valid && !(hold_reads_q && eligible[rd_bank[r]]);
       for (int v = 0; v < NPORTS; v++) begin
         if (v != r && line_rd_req[v].valid && rd_bank[v] == rd_bank[r]
+            && ((WIDE_READER[v] && !WIDE_READER[r]) || ((WIDE_READER[v] == WIDE_READER[r])
             && ((reader_late[v] && !reader_late[r])
-            || ((v < r) && (reader_late[v] == reader_late[r])))) begin
+            || ((v < r) && (reader_late[v] == reader_late[r])))))) begin
           rd_grant[r] = 1'b0;
         end
       end
+      if (rd_grant[r]) read_claim[rd_bank[r]] = 1'b1;
+      line_rd_gnt[r] = rd_grant[r];
     end
+    write_ok = eligible & ~read_claim;
   end
 
+  // Issue accepted reads to their banks
   always_comb begin
-    read_wait_d = '0;
     for (int b = 0; b < QPS_BANKS; b++) begin
       bank_rgrant[b] = 1'b0;
       bank_rrow[b]   = '0;
     end
     for (int r = 0; r < NPORTS; r++) begin
-      line_rd_gnt[r] = rd_grant[r];
-      if (rd_grant[r]) begin
-        bank_rgrant[rd_bank[r]] = 1'b1;
-        bank_rrow[rd_bank[r]]   = line_rd_req[r].line[QPS_ROW_W-1:0];
-      end else if (line_rd_req[r].valid) begin
-        read_wait_d[rd_bank[r]] = 1'b1;
+      if (stage_q[r]) begin
+        bank_rgrant[stage_bank_q[r]] = 1'b1;
+        bank_rrow[stage_bank_q[r]]   = stage_row_q[r];
       end
     end
   end
@@ -222,25 +242,33 @@ module qps_buffer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= 1'b0;
+      hold_reads_q <= 1'b0;
       reader_ptr_q <= '0;
-      read_wait_q <= '0;
+      stage_q <= '0;
       rsp1_q <= '0;
       rsp2_q <= '0;
       for (int r = 0; r < NPORTS; r++) begin
-        rsp1_bank_q[r] <= '0;
-        rsp2_bank_q[r] <= '0;
+        stage_bank_q[r] <= '0;
+        rsp1_bank_q[r]  <= '0;
+        rsp2_bank_q[r]  <= '0;
       end
     end else begin
       running_q <= 1'b1;
+      hold_reads_q <= |(pending & ~place);
       reader_ptr_q <= (reader_ptr_q == WRITER_W'(NPORTS - 1)) ? '0 : reader_ptr_q + 1'b1;
-      read_wait_q <= read_wait_d;
-      rsp1_q <= rd_grant;
+      stage_q <= rd_grant;
+      rsp1_q <= stage_q;
       rsp2_q <= rsp1_q;
       for (int r = 0; r < NPORTS; r++) begin
-        rsp1_bank_q[r] <= rd_bank[r];
-        rsp2_bank_q[r] <= rsp1_bank_q[r];
+        stage_bank_q[r] <= rd_bank[r];
+        rsp1_bank_q[r]  <= stage_bank_q[r];
+        rsp2_bank_q[r]  <= rsp1_bank_q[r];
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NPORTS; r++) stage_row_q[r] <= line_rd_req[r].line[QPS_ROW_W-1:0];
   end
 
   // Return read data from the bank read last cycle
@@ -397,10 +425,13 @@ module qps_buffer
   end
 
   for (genvar r = 0; r < NPORTS; r++) begin : g_reader_checks
-    assert property (@(posedge clk) disable iff (!rst_n) rd_grant[r] |=> ##1 rsp_valid[r])
+    assert property (@(posedge clk) disable iff (!rst_n) rd_grant[r] |-> ##QPS_BUF_RD_LAT rsp_valid[r])
     else $error("qps_buffer: read of egress %0d lost its response", r);
-    assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[r] |-> $past(rd_grant[r], 2))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_valid[r] |-> $past(rd_grant[r], QPS_BUF_RD_LAT))
     else $error("qps_buffer: response to egress %0d without a grant", r);
+    assert property (@(posedge clk) disable iff (!rst_n) stage_q[r] |-> !write_next[stage_bank_q[r]])
+    else $error("qps_buffer: read of egress %0d meets a write in its bank", r);
     assert property (@(posedge clk) disable iff (!rst_n)
         req_valid[r] && !rd_grant[r] |=> req_valid[r] && req_line[r] == $past(
         req_line[r]

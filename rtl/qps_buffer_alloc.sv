@@ -14,7 +14,6 @@ module qps_buffer_alloc #(
     input logic [WRITERS-1:0] pending,
     input logic [WRITERS-1:0] urgent,
     input logic [  BANKS-1:0] eligible,
-    input logic [  BANKS-1:0] read_wait,
 
     // Decision of this cycle
     output logic [ WRITERS-1:0] place,
@@ -79,17 +78,14 @@ module qps_buffer_alloc #(
     end
   end
 
-  // Rank banks: those without a waiting read first, then rotating order
+  // Rank banks in rotating order
   always_comb begin
     eligible_count = '0;
     for (int b = 0; b < BANKS; b++) begin
       eligible_count = eligible_count + RANK_W'(eligible[b]);
       bank_rank[b]   = '0;
       for (int c = 0; c < BANKS; c++) begin
-        if (c != b) begin
-          bank_rank[b] = bank_rank[b] + RANK_W'(eligible[c] && ((!read_wait[c] && read_wait[b])
-              || ((read_wait[c] == read_wait[b]) && bank_before[b][c])));
-        end
+        if (c != b) bank_rank[b] = bank_rank[b] + RANK_W'(eligible[c] && bank_before[b][c]);
       end
     end
   end

@@ -29,7 +29,7 @@ package qps_pkg;
   // Fixed latencies between units
   localparam int unsigned QPS_ROUTE_LAT = 3;
   localparam int unsigned QPS_HDR_RD_LAT = 2;
-  localparam int unsigned QPS_BUF_RD_LAT = 2;
+  localparam int unsigned QPS_BUF_RD_LAT = 3;
   localparam int unsigned QPS_REG_RD_LAT = 1;
 
   // Flow-control credits of one direction

@@ -20,6 +20,8 @@ module qps_tb_buffer_env
   localparam int unsigned DONE_TIMEOUT = 64;
   localparam int unsigned GRANT_TIMEOUT = 2000;
   localparam int unsigned REUSE_GAP = 4;
+  localparam int unsigned DONE_LATENCY = 2;
+  localparam int unsigned PRESSURE_WINDOW = 3;
 
   typedef logic [QPS_LINE_BITS-1:0] line_data_t;
 
@@ -73,7 +75,12 @@ module qps_tb_buffer_env
   int                         rsp_due          [   NPORTS] [          $];
   int                         rsp_line         [   NPORTS] [          $];
   int                         max_done_wait;
+  int                         min_done_wait;
   int                         max_waiting;
+  int                         pressure_cycle;
+  int                         reset_end;
+  int                         reads_refused;
+  int                         reads_granted;
 
   // Pool model
   int                         pool_avail;
@@ -210,6 +217,7 @@ module qps_tb_buffer_env
           check(wait_cycles <= DONE_TIMEOUT, $sformatf(
                 "writer %0d waited %0d cycles for a line", w, wait_cycles));
           if (wait_cycles > max_done_wait) max_done_wait = wait_cycles;
+          if (wait_cycles < min_done_wait) min_done_wait = wait_cycles;
           line_data[line] = offer_data[w].pop_front();
           void'(offer_cycle[w].pop_front());
           offered_total--;
@@ -218,7 +226,27 @@ module qps_tb_buffer_env
       end
     end
 
-    // Reads return the written data two cycles after the grant
+    // Note a writer whose line waits for a bank
+    for (int w = 0; w < NPORTS; w++)
+    if (offer_data[w].size() > 0 && cycle - offer_cycle[w][0] >= DONE_LATENCY) pressure_cycle = cycle;
+
+    // A read is refused only for an earlier reader of its bank or a waiting writer
+    for (int r = 0; r < NPORTS; r++) begin
+      bit rival = 1'b0;
+      if (!read_active[r]) continue;
+      if (line_rd_gnt[r]) begin
+        reads_granted++;
+        continue;
+      end
+      reads_refused++;
+      for (int v = 0; v < NPORTS; v++)
+      if (v != r && read_active[v] && bank_of(read_line[v]) == bank_of(read_line[r])) rival = 1'b1;
+      check(rival || cycle - pressure_cycle <= PRESSURE_WINDOW || cycle - reset_end <= 1, $sformatf(
+            "reader %0d refused on bank %0d with no rival reader and no waiting writer", r,
+            bank_of(read_line[r])));
+    end
+
+    // Reads return the written data QPS_BUF_RD_LAT cycles after the grant
     for (int r = 0; r < NPORTS; r++) begin
       bit due = rsp_due[r].size() > 0 && rsp_due[r][0] == cycle;
       check(line_rd_rsp[r].valid == due, $sformatf(
@@ -375,6 +403,7 @@ module qps_tb_buffer_env
       cycle++;
     end
     rst_n <= 1'b1;
+    reset_end = cycle + 1;
     drive_inputs();
   endtask
 
@@ -406,6 +435,7 @@ module qps_tb_buffer_env
       end
     end
     rst_n <= 1'b1;
+    reset_end = cycle + 1;
     drive_inputs();
   endtask
 
@@ -456,7 +486,12 @@ module qps_tb_buffer_env
     finished = 0;
     cycle = 0;
     max_done_wait = 0;
+    min_done_wait = DONE_TIMEOUT;
     max_waiting = 0;
+    pressure_cycle = -100;
+    reset_end = -100;
+    reads_refused = 0;
+    reads_granted = 0;
     pool_band_cycles = 0;
     free_only_target = 0;
     no_frees = 0;
@@ -531,9 +566,12 @@ module qps_tb_buffer_env
     run_cycles(10);
     check(allocated == '0, "lines still allocated after the drain");
 
+    check(min_done_wait == DONE_LATENCY, $sformatf(
+          "shortest wait for a line %0d cycles, expected %0d", min_done_wait, DONE_LATENCY));
     $display(
         "[%s] done at cycle %0d, longest wait for a line %0d cycles, at most %0d lines waiting at one writer",
         NAME, cycle, max_done_wait, max_waiting);
+    $display("[%s] %0d reads granted, %0d read cycles refused", NAME, reads_granted, reads_refused);
     finished = 1;
   end
 

@@ -167,8 +167,8 @@ module qps_tb_egress_env
   bit                 hdr_due        [       NSRC] [                2];
   int                 hdr_due_tlp    [       NSRC] [                2];
   bit                 hdr_due_final  [       NSRC] [                2];
-  bit                 line_due       [          2];
-  int                 line_due_line  [          2];
+  bit                 line_due       [QPS_BUF_RD_LAT];
+  int                 line_due_line  [QPS_BUF_RD_LAT];
 
   // Transmit monitor and partner credits
   int                 tx_tlp;
@@ -780,14 +780,16 @@ module qps_tb_egress_env
       end
     end
 
-    // Line reads: data two cycles after the grant
+    // Line reads: data QPS_BUF_RD_LAT cycles after the grant
     line_rd_rsp = '0;
-    if (line_due[1]) begin
+    if (line_due[QPS_BUF_RD_LAT-1]) begin
       line_rd_rsp.valid = 1'b1;
-      line_rd_rsp.data  = line_data[line_due_line[1]];
+      line_rd_rsp.data  = line_data[line_due_line[QPS_BUF_RD_LAT-1]];
     end
-    line_due[1] = line_due[0];
-    line_due_line[1] = line_due_line[0];
+    for (int k = QPS_BUF_RD_LAT - 1; k > 0; k--) begin
+      line_due[k] = line_due[k-1];
+      line_due_line[k] = line_due_line[k-1];
+    end
     line_due[0] = 1'b0;
     line_rd_gnt = 1'b0;
     if (line_rd_req.valid && $urandom_range(99) < line_grant_percent) begin
