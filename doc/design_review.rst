@@ -137,8 +137,8 @@ fixes, and rows RF-1 to RF-8 from a review of the landed RTL and testbench.
    * - RF-1
      - TLPs from x4 drives, and some from x8 sources, leave a port with transmit valid low between sop and eop although their source is good. The start rule of the scheduler starts a half-rate source after half its lines, and egress line reads lose bank cycles to writes, so the line buffer runs dry.
      - serious
-     - The testbench now checks every port in every test for such gaps. A start threshold derived from the source's negotiated rate and the read pipeline was designed but is not in the RTL yet, because its egress unit testbench run failed. Traces of ``throughput_pool_drained`` put the remaining gaps on line reads refused by a write to the same bank (up to 19 percent of reads during ramp-up).
-     - Transmit-gap check of the top-level scoreboard; tests ``throughput``, ``throughput_pool_drained``, ``slow_drive`` and the others listed in the known issues fail on it
+     - The testbench checks every port in every test for such gaps. A line read is now granted in the cycle it is presented and reaches its bank two cycles later, in the macro cycle of the writes placed in that cycle, so the allocator keeps those writes off the banks that reads claim. A cycle in which a writer waits turns reads of eligible banks away in the next cycle, which keeps the skid bound, and readers on x8 ports win a bank over x4 readers. The read takes three cycles instead of two, the accelerator write skid holds two lines instead of one, and an x8 egress line buffer holds eight lines. The scheduler starts a TLP from a port once k(n) of its n lines are written or its tail is good, with k derived from the source's negotiated speed and width, the egress width and the read pipeline, as the microarchitecture document gives it. An x8 egress that sends a TLP from buffered lines can still pause for a cycle when a read waits for another reader of its bank, which the README lists.
+     - Buffer unit testbench (a read is refused only for an earlier reader of its bank or a waiting writer), rate window of the egress unit testbench (no pause inside any TLP while the sources keep their rates), transmit-gap check of the top-level scoreboard in every test, tests ``throughput``, ``throughput_pool_drained``, ``slow_drive`` and ``latency``; accelerator ``random`` runs still fail on it
    * - RF-2
      - Runs listed as known failures had passed for some time, and most listed failures had a symptom but no cause.
      - minor

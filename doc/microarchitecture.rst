@@ -301,3 +301,108 @@ ingress and the buffer, summed over the instances of a build.
        TLPs reach stage 5 at most one per cycle, and a line is reported at
        least four cycles after its beat leaves stage 5, so eight slots cover
        single-beat TLPs with a skid wait of up to four cycles.
+
+Egress data path
+----------------
+
+Each egress holds a ring of four contexts for picked TLPs. The fetch stage
+reads the header through the source's header store, copies the line indices
+from the live context until the tail is final, and issues one line read per
+cycle in order, with a lookahead bounded by the line buffer. The beat stage
+builds each beat from the header and the line at the head of the line
+buffer, and frees each line once its last byte has been loaded.
+
+Pipeline
+~~~~~~~~
+
+The table gives the cycles of an idle egress, counted from cycle t in which
+the live context of the source first shows enough lines for the start rule,
+and from cycle u in which a later line is first listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - From the start threshold
+     - From a later line
+   * - Eligibility registered, pick
+     - t+1
+     -
+   * - Context allocated, header read granted
+     - t+2
+     -
+   * - Live context copied
+     - t+3
+     - u+1
+   * - Line read issued
+     - t+3
+     - u+1
+   * - Line read request presented and granted
+     - t+4
+     - u+2
+   * - Line data in the line buffer
+     - t+8
+     - u+6
+   * - Transmit valid
+     - t+9
+     - u+7
+
+A line listed after the start therefore reaches the beat stage two cycles
+sooner than the first one. The read loop, from the issue of a read to the
+reuse of its line buffer slot, is six cycles. An x8 egress holds eight lines,
+six to keep one beat per cycle and two that fill while transmit ready is low,
+and an x4 egress, which takes a line every second cycle, holds five.
+
+An egress reads at most one line per cycle, which is also the rate at which
+an x8 port consumes them. A read that waits for its bank (for an earlier
+reader of the same bank, or in the cycle after a writer waited) is made up
+only by the lines buffered during cycles with transmit ready low, so a TLP
+that an x8 egress sends from buffered lines right after an idle period can
+still pause for a cycle. The known issues of the README list the runs that
+show it.
+
+Start rule
+~~~~~~~~~~
+
+A TLP from a source that lists lines more slowly than the egress consumes
+them must not start before enough of its lines are written, or transmit
+valid drops between its sop and eop. Let P be the source's cycles per line,
+p the egress cycles per line (1 on an x8 port, 2 on an x4 port), n the lines
+of the TLP and m the lines still missing at the threshold. The last line is
+listed about m P cycles after the threshold and is needed by beat (n - 1) p,
+so by the table above no beat waits while m P <= (n - 1) p + 2. The egress
+allows m = floor(((n - 1) p + 1) r / 256), where r = 256 / P is the line rate
+in 1/256 line per cycle, and keeps one cycle for a line whose write or read
+waits and for the rounding of beat arrival to whole cycles.
+
+The rate r is the negotiated width times a figure for the negotiated speed:
+1, 3, 6, 13 and 27 for 2.5, 5, 8, 16 and 32 GT/s, which is the line rate of
+one lane after encoding at 575 MHz, rounded down. The scheduler keeps, per
+source, a register of r and a register of the nine thresholds
+k(n) = n - min(n - 1, m), each computed from the rate register by a
+multiplication with a constant. The eligibility compare then reads a 9-to-1
+multiplexer of registered values, and the thresholds follow a change of link
+speed or width within three cycles. A TLP also starts once its tail is good.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source into egress
+     - k(n) for n = 1 to 9
+   * - Gen5 x4 into x8
+     - 1, 2, 2, 3, 3, 4, 5, 5, 6
+   * - Gen5 x8 into x8
+     - 1, 1, 1, 1, 1, 1, 2, 2, 2
+   * - Gen5 x8 into x4
+     - 1 for every n
+   * - Gen4 x4 into x8
+     - 1, 2, 3, 4, 4, 5, 6, 7, 8
+   * - Gen3 or slower x4 into x8
+     - n
+
+A 512-byte write with a 4-dword header and a digest from a Gen5 x4 drive has 9
+lines and 9 beats at the x8 upstream port, so it starts with 6 lines written.
+Counting each line as two beats that arrive at 0.856 beats per cycle at the
+latest, its last 3 lines arrive within 8 cycles of the threshold, two cycles
+before they are needed. The rule adds latency only on the paths from a slower
+source.

@@ -78,7 +78,7 @@ module qps_egress
 );
 
   localparam int unsigned CTX_DEPTH = 4;
-  localparam int unsigned LINE_BUF = (WIDTH == QPS_LINE_BITS) ? 6 : 5;
+  localparam int unsigned LINE_BUF = (WIDTH == QPS_LINE_BITS) ? 8 : 5;
   localparam int unsigned CTX_W = $clog2(CTX_DEPTH);
   localparam int unsigned STALL_W = 24;
 

@@ -444,7 +444,9 @@ module qps_egress_fetch
         beat_dwords = QPS_DWORDS_W'(BEAT_DWORDS);
       end
     end else if (open && build_exists && bc.hdr_valid && !bc.done && !bad && line_ok && tail_ok
-                 && beat_ready) begin
+                 && beat_ready && (beat_idx != '0 || link_up)) begin
+      // No TLP starts in the cycle the link falls, before the port closes,
+      // because a hot reset could cut it before its nullified eop
       beat_load = 1'b1;
       build_pop = beat_line_done;
       build_advance = last;

@@ -54,11 +54,9 @@ module qps_egress_sched
   localparam int unsigned MAX_TLP_CREDITS = QPS_MAX_PAYLOAD_BYTES / 16;
   localparam logic signed [DEFICIT_W-1:0] DEFICIT_MIN = -(1 <<< (DEFICIT_W - 2));
 
-  typedef enum logic [1:0] {
-    RATE_FULL = 2'd0,
-    RATE_HALF = 2'd1,
-    RATE_TAIL = 2'd2
-  } rate_e;
+  localparam int unsigned RATE_W = 9;
+  localparam int unsigned LINE_PACE = QPS_LINE_BITS / qps_port_width(CFG, PORT);
+  localparam int unsigned START_SLACK = 1;
 
   // Credit comparison of the specification
   function automatic logic hdr_fits(logic [7:0] limit, logic [7:0] consumed, logic [7:0] need);
@@ -71,10 +69,22 @@ module qps_egress_sched
     return left <= 12'd2048;
   endfunction
 
-  function automatic logic [3:0] rate_log(logic [3:0] speed, logic [5:0] width);
-    logic [3:0] lanes_log = '0;
-    for (int b = 0; b < 6; b++) if (width[b]) lanes_log = 4'(b);
-    return ((speed == '0) ? 4'd0 : speed - 4'd1) + lanes_log;
+  // Line rate of one lane in 1/256 line per cycle at 575 MHz, rounded down
+  function automatic logic [4:0] lane_rate(logic [3:0] speed);
+    case (speed)
+      4'd1: return 5'd1;
+      4'd2: return 5'd3;
+      4'd3: return 5'd6;
+      4'd4: return 5'd13;
+      4'd5: return 5'd27;
+      default: return 5'd0;
+    endcase
+  endfunction
+
+  function automatic logic [RATE_W-1:0] link_rate(logic [3:0] speed, logic [5:0] width);
+    logic [RATE_W-1:0] rate = '0;
+    for (int b = 0; b < 5; b++) if (width[b]) rate = RATE_W'(lane_rate(speed)) << b;
+    return rate;
   endfunction
 
   // Registered partner limits
@@ -111,20 +121,30 @@ module qps_egress_sched
     end
   end
 
-  // Rate class of each source against this egress
-  rate_e rate_cls[NPORTS];
+  // Start thresholds of each source, two register stages from the link state
+  // A TLP of n lines may start with floor(((n - 1) * LINE_PACE + START_SLACK) * rate / 256)
+  // of them missing. The egress takes a line every LINE_PACE cycles, and a line
+  // listed after the start reaches the beat stage two cycles sooner than the
+  // first one, of which one cycle is kept for a write or read that waits.
+  logic [RATE_W-1:0] rate_q[NPORTS];
+  logic [QPS_MAX_TLP_LINES:1][QPS_LCOUNT_W-1:0] start_lines[NPORTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rate_cls <= '{default: RATE_TAIL};
+      rate_q <= '{default: '0};
+      for (int s = 0; s < NPORTS; s++)
+      for (int n = 1; n <= QPS_MAX_TLP_LINES; n++) start_lines[s][n] <= QPS_LCOUNT_W'(n);
     end else begin
       for (int s = 0; s < NPORTS; s++) begin
-        logic signed [4:0] gap;
-        gap = $signed({1'b0, rate_log(link_speed[PORT], link_width[PORT])}) -
-            $signed({1'b0, rate_log(link_speed[s], link_width[s])});
-        if (gap <= 0) rate_cls[s] <= RATE_FULL;
-        else if (gap == 1) rate_cls[s] <= RATE_HALF;
-        else rate_cls[s] <= RATE_TAIL;
+        rate_q[s] <= link_rate(link_speed[s], link_width[s]);
+        for (int n = 1; n <= QPS_MAX_TLP_LINES; n++) begin
+          logic [RATE_W+4:0] span;
+          logic [RATE_W+4:0] missing;
+          span = (RATE_W + 5)'((n - 1) * LINE_PACE + START_SLACK) * (RATE_W + 5)'(rate_q[s]);
+          missing = span >> 8;
+          if (missing >= (RATE_W + 5)'(n - 1)) start_lines[s][n] <= QPS_LCOUNT_W'(1);
+          else start_lines[s][n] <= QPS_LCOUNT_W'(n) - QPS_LCOUNT_W'(missing);
+        end
       end
     end
   end
@@ -137,19 +157,12 @@ module qps_egress_sched
 
   // The function reads only a few fields of the token and the live context
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic data_ready(int unsigned src, token_t token, live_t live, rate_e rate);
-    logic [QPS_LCOUNT_W-1:0] half;
+  function automatic logic data_ready(int unsigned src, token_t token, live_t live,
+                                      logic [QPS_MAX_TLP_LINES:1][QPS_LCOUNT_W-1:0] start);
     if (token.lines == '0 || src >= NPORTS) return 1'b1;
     if (!live.active || live.entry != token.entry) return 1'b1;
-    half = (token.lines + 1'b1) >> 1;
     case (live.state)
-      QPS_TAIL_OPEN: begin
-        case (rate)
-          RATE_FULL: return live.count != '0;
-          RATE_HALF: return live.count >= half;
-          default:   return 1'b0;
-        endcase
-      end
+      QPS_TAIL_OPEN: return live.count >= start[token.lines];
       QPS_TAIL_GOOD: return 1'b1;
       default: return 1'b0;
     endcase
@@ -173,7 +186,7 @@ module qps_egress_sched
               (data_inf[c] ||
                data_fits(data_limit[c], data_consumed[c], 12'(head_token[s][c].data_credits)));
           ready = data_ready(s, head_token[s][c], live_in[(s<NPORTS)?s : 0],
-                             rate_cls[(s<NPORTS)?s : 0]);
+                             start_lines[(s<NPORTS)?s : 0]);
           elig_q[s][c] <= open && limit_valid_q && head_valid[s][c] && !pop[s][c]
               && !head_removed[s][c] && head_order_ok[s][c] && credit_ok && ready;
         end

@@ -142,6 +142,8 @@ module qps_tb_egress_env
   bit                 t_src_done     [       MAXT];
   int                 t_freed        [       MAXT];
   bit                 t_cfg_write    [       MAXT];
+  bit                 t_rate         [       MAXT];
+  bit                 t_gap          [       MAXT];
   longint             t_enq_cycle    [       MAXT];
 
   // Source models
@@ -218,6 +220,7 @@ module qps_tb_egress_env
   // Weighted share windows
   bit          src_on         [NSRC];
   int          fixed_payload;
+  bit          rate_on;
   bit          share_on;
   int          share_count    [NSRC];
   int          share_total;
@@ -431,7 +434,7 @@ module qps_tb_egress_env
     // Tail plan
     t_plan[id] = QPS_TAIL_GOOD;
     t_bad_at[id] = t_nlines[id];
-    if (s != GEN && fixed_payload == 0 && $urandom_range(11) == 0) begin
+    if (s != GEN && fixed_payload == 0 && !rate_on && $urandom_range(11) == 0) begin
       case ($urandom_range(
           2
       ))
@@ -439,7 +442,9 @@ module qps_tb_egress_env
         1: t_plan[id] = QPS_TAIL_MALFORMED;
         default: t_plan[id] = QPS_TAIL_BAD;
       endcase
-      t_bad_at[id] = $urandom_range(t_nlines[id]);
+      // Half of the bad tails come after the last line, so that some turn bad
+      // after the egress has started them under the start rule
+      t_bad_at[id] = $urandom_range(1) ? t_nlines[id] : $urandom_range(t_nlines[id]);
     end
 
     t_listed[id] = 0;
@@ -464,6 +469,8 @@ module qps_tb_egress_env
     t_src_done[id] = 1'b0;
     t_freed[id] = 0;
     t_enq_cycle[id] = cycle;
+    t_rate[id] = rate_on;
+    t_gap[id] = 1'b0;
     take_lines(id);
     entry_tlp[s][entry] = id;
     outstanding[s][c]++;
@@ -736,9 +743,9 @@ module qps_tb_egress_env
       end else begin
         check(tx_eop && tx_nullify, "beat outside a TLP");
       end
-    end else if (tx_tlp >= 0 && !tx_valid && port_state == PORT_OPEN && ready_percent == 100
-                 && grant_percent == 100 && line_grant_percent == 100) begin
-      n_gaps++;
+    end else if (tx_tlp >= 0 && !tx_valid && port_state == PORT_OPEN) begin
+      t_gap[tx_tlp] = 1'b1;
+      if (ready_percent == 100 && grant_percent == 100 && line_grant_percent == 100) n_gaps++;
     end
 
     // Header store reads: answer two cycles after the grant
@@ -818,10 +825,10 @@ module qps_tb_egress_env
             if (t_listed[id] == t_nlines[id])
               tail_at[s] = cycle + (($urandom_range(
                   9
-              ) == 0) ? $urandom_range(
+              ) == 0 && !rate_on) ? $urandom_range(
                   5, 40
               ) : $urandom_range(
-                  2
+                  rate_on ? 1 : 2
               ));
           end
           if ((t_listed[id] == t_nlines[id] && cycle >= tail_at[s])
@@ -1026,6 +1033,73 @@ module qps_tb_egress_env
     for (int s = 0; s < NSRC; s++) src_on[s] = 1'b1;
   endtask
 
+  // Sources at their link rates, everything else at full speed: no TLP may pause
+  task automatic rate_window(int window);
+    int first;
+    int started;
+    int gapped;
+    int guard;
+    bit settled;
+    $display("egress %s port %0d: rate window of %0d cycles", NAME, PORT, window);
+
+    // Mixed link speeds, negotiated and kept by the sources
+    for (int s = 0; s < NSRC; s++) begin
+      src_on[s]  = 1'b1;
+      src_gap[s] = $urandom_range(0, 6);
+    end
+    for (int s = 0; s < NPORTS; s++) begin
+      src_speed[s]  = 5 - (($urandom_range(3) == 0) ? $urandom_range(1, 3) : 0);
+      link_speed[s] = 4'(src_speed[s]);
+    end
+    for (int c = 0; c < QPS_CLASSES; c++) begin
+      hdr_infinite[c]  = 1'b1;
+      data_infinite[c] = 1'b1;
+    end
+    ready_percent = 100;
+    grant_percent = 100;
+    line_grant_percent = 100;
+    repeat (4) tick();
+
+    // Generate, then drain
+    rate_on = 1'b1;
+    first = t_count;
+    generate_on = 1'b1;
+    repeat (window) tick();
+    generate_on = 1'b0;
+    guard = 0;
+    do begin
+      tick();
+      guard++;
+      settled = 1'b1;
+      for (int id = first; id < t_count; id++) if (!t_src_done[id]) settled = 1'b0;
+    end while (!settled && guard < 20000);
+    rate_on = 1'b0;
+    check(settled, "rate window did not drain");
+
+    // Every started TLP of the window kept its beats back to back
+    started = 0;
+    gapped = 0;
+    for (int id = first; id < t_count; id++) begin
+      if (!t_rate[id] || !t_sop[id]) continue;
+      started++;
+      if (t_gap[id]) begin
+        gapped++;
+        if (gapped <= 5)
+          check(1'b0, $sformatf("TLP %0d (source %0d at speed %0d, %0d lines) paused inside",
+                                id, t_src[id], src_speed[t_src[id] < NPORTS ? t_src[id] : 0],
+                                t_nlines[id]));
+      end
+    end
+    $display("egress %s port %0d: rate window sent %0d TLPs, %0d paused", NAME, PORT, started,
+             gapped);
+    check(started > 50, $sformatf("rate window started only %0d TLPs", started));
+    check(gapped == 0, $sformatf("%0d TLPs paused in the rate window", gapped));
+    for (int s = 0; s < NPORTS; s++) begin
+      src_speed[s]  = 5;
+      link_speed[s] = 4'd5;
+    end
+  endtask
+
   task automatic close_port(bit contained, bit link_down);
     n_closes++;
     port_state = PORT_CLOSED_STATE;
@@ -1061,6 +1135,7 @@ module qps_tb_egress_env
     n_stall_bad = 0;
     lines_free = QPS_LINES;
     fixed_payload = 0;
+    rate_on = 1'b0;
     share_on = 1'b0;
     share_total = 0;
     share_starts_full = 0;
@@ -1281,6 +1356,8 @@ module qps_tb_egress_env
         $display("egress %s port %0d: one port source, no share window", NAME, PORT);
       end
     end
+
+    rate_window(3000);
 
     final_checks();
     check(stall_seen, "stall timer never fired");
