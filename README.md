@@ -125,10 +125,10 @@ measured.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Upstream egress throughput, four drives returning 512-byte completions to 4 KB reads, 20,000 cycles | at least 48 bytes per cycle | 54.0 bytes per cycle (storage build, test `throughput`, measured with a six-line x8 egress line buffer) | `make test` |
-| The same with the shared pool held by the idle upstream posted class | at least 48 bytes per cycle | 54.0 bytes per cycle (test `throughput_pool_drained`, same build) | `make test` |
+| Upstream egress throughput, four drives returning 512-byte completions to 4 KB reads, 20,000 cycles | at least 48 bytes per cycle | 54.0 bytes per cycle (storage build, test `throughput`) | `make test` |
+| The same with the shared pool held by the idle upstream posted class | at least 48 bytes per cycle | 54.0 bytes per cycle (test `throughput_pool_drained`) | `make test` |
 | Upstream posted data credits grown into the pool while the drives hold their credits | above the minimum of 256 | 572, with 128 lines allocated, shrinking to 500 at idle (test `throughput_pool_drained`) | `make test` |
-| Idle cut-through latency, worst port pair | at most 32 cycles | 30 cycles (storage, x4 to x8), 20 cycles (accelerator), test `latency`, same build | `make test` |
+| Idle cut-through latency, worst port pair | at most 32 cycles | 30 cycles (storage, x4 to x8), 20 cycles (accelerator), test `latency` | `make test` |
 | Last completion owed after a stall trigger | at most 256 cycles | 43 cycles (test `stall_trigger`, both builds) | `make test` |
 | Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 10 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds) | `make test` |
 | Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 61 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds) | `make test` |
@@ -145,8 +145,8 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Transmit gaps: `random` (accelerator, seeds 1 to 3), `random_events` (accelerator), `credit_wrap`, `reset_mid_traffic` and `reset` seed 2 (accelerator), `random` seed 3 (storage) | failing test | An egress reads one line per cycle, which is the rate at which an x8 port takes them, so when a line read waits for an earlier reader of its bank, or in the cycle after a writer waited, a TLP sent from buffered lines pauses for a cycle unless transmit ready had dropped before. Holding the sop beat until two or three lines are buffered removed most of these pauses in a trial but broke the egress unit testbench (a sop of a TLP it did not hold), so it is not in the RTL. The x4-to-x8 and slow-drive paths and the throughput tests no longer pause. |
-| `reset` (seeds 1 and 2, both builds) | failing test | Port 0 sees a sop inside a TLP after the upstream link-down in mid-traffic, since line reads take three cycles. A TLP started as link_up fell and cut by the hot reset was suspected, but holding the sop while link_up is low did not remove it, so the cause is not isolated between the RTL and the DLL model. Storage seed 2 and accelerator seed 2 passed before. |
+| Transmit gaps: `random` (accelerator, seeds 1 to 3), `random_events` (accelerator), `credit_wrap`, `reset_mid_traffic` and `reset` seed 2 (accelerator), `random` seed 3 and `random_events` seed 1 (storage) | failing test | An egress reads one line per cycle, which is the rate at which an x8 port takes them, so when a line read waits for an earlier reader of its bank, or in the cycle after a writer waited, a TLP sent from buffered lines pauses for a cycle unless transmit ready had dropped before. Holding the sop beat until two or three lines are buffered removed most of these pauses in a trial but broke the egress unit testbench (a sop of a TLP it did not hold), so it is not in the RTL. The x4-to-x8 and slow-drive paths and the throughput tests no longer pause. |
+| `reset` (storage seed 1, accelerator seeds 1 and 2) | failing test | Testbench fault. After the upstream link-down in mid-traffic the switch starts a TLP whose sop the DLL model takes with its link down, and the hot reset cuts it. The model counts only a frame open at the link-down as cut, so it reports the next sop as a sop inside a TLP. The timing that exposes it came with the three-cycle line read, and accelerator seed 2 passed before. |
 | Unit testbench `egress`, seed 1 | failing test | The storage upstream egress transmits the sop of a TLP that the testbench no longer holds. Trial builds showed the same on other seeds and ports once line reads took three cycles, with either start rule, so the cause lies in the longer read pipeline or in the testbench's three-cycle line model. It is not isolated, and until it is, a TLP sent twice or after its release cannot be ruled out. Seeds 2 and 3 pass. |
 | INTx aggregation at the top level | not built | Assert_INTx and Deassert_INTx messages are flagged by routing and the upstream egress has an INTx event output wired to the configuration unit, but the egress does not yet consume the messages, so a drive's message is forwarded upstream unchanged. `intx_aggregate` and `intx_behind_credits` (both builds) fail on it, and SR-4 is covered by the configuration unit testbench only. |
 | `random_events` (storage seed 1 and the runs above) | failing test | A TLP whose sop follows the eop of a malformed TLP on a downstream port is forwarded instead of dropped as CONTAINED, up to 7 cycles after the trigger. |
