@@ -142,6 +142,8 @@ module qps_tb_egress_env
   bit                 t_src_done     [       MAXT];
   int                 t_freed        [       MAXT];
   bit                 t_cfg_write    [       MAXT];
+  bit                 t_rate         [       MAXT];
+  bit                 t_gap          [       MAXT];
   longint             t_enq_cycle    [       MAXT];
   bit                 t_intx         [       MAXT];
   bit                 t_evt          [       MAXT];
@@ -173,8 +175,8 @@ module qps_tb_egress_env
   bit                 hdr_due        [       NSRC] [                2];
   int                 hdr_due_tlp    [       NSRC] [                2];
   bit                 hdr_due_final  [       NSRC] [                2];
-  bit                 line_due       [          2];
-  int                 line_due_line  [          2];
+  bit                 line_due       [QPS_BUF_RD_LAT];
+  int                 line_due_line  [QPS_BUF_RD_LAT];
 
   // Transmit monitor and partner credits
   int                 tx_tlp;
@@ -227,6 +229,7 @@ module qps_tb_egress_env
   // Weighted share windows
   bit          src_on         [NSRC];
   int          fixed_payload;
+  bit          rate_on;
   bit          share_on;
   int          share_count    [NSRC];
   int          share_total;
@@ -445,7 +448,7 @@ module qps_tb_egress_env
     // Tail plan
     t_plan[id] = QPS_TAIL_GOOD;
     t_bad_at[id] = t_nlines[id];
-    if (s != GEN && fixed_payload == 0 && $urandom_range(11) == 0) begin
+    if (s != GEN && fixed_payload == 0 && !rate_on && $urandom_range(11) == 0) begin
       case ($urandom_range(
           2
       ))
@@ -453,7 +456,9 @@ module qps_tb_egress_env
         1: t_plan[id] = QPS_TAIL_MALFORMED;
         default: t_plan[id] = QPS_TAIL_BAD;
       endcase
-      t_bad_at[id] = $urandom_range(t_nlines[id]);
+      // Half of the bad tails come after the last line, so that some turn bad
+      // after the egress has started them under the start rule
+      t_bad_at[id] = $urandom_range(1) ? t_nlines[id] : $urandom_range(t_nlines[id]);
     end
 
     t_listed[id] = 0;
@@ -480,6 +485,8 @@ module qps_tb_egress_env
     t_enq_cycle[id] = cycle;
     t_evt[id] = 1'b0;
     t_pop_cycle[id] = -1;
+    t_rate[id] = rate_on;
+    t_gap[id] = 1'b0;
     take_lines(id);
     entry_tlp[s][entry] = id;
     outstanding[s][c]++;
@@ -810,9 +817,9 @@ module qps_tb_egress_env
       end else begin
         check(tx_eop && tx_nullify, "beat outside a TLP");
       end
-    end else if (tx_tlp >= 0 && !tx_valid && port_state == PORT_OPEN && ready_percent == 100
-                 && grant_percent == 100 && line_grant_percent == 100) begin
-      n_gaps++;
+    end else if (tx_tlp >= 0 && !tx_valid && port_state == PORT_OPEN) begin
+      t_gap[tx_tlp] = 1'b1;
+      if (ready_percent == 100 && grant_percent == 100 && line_grant_percent == 100) n_gaps++;
     end
 
     // Header store reads: answer two cycles after the grant
@@ -854,14 +861,16 @@ module qps_tb_egress_env
       end
     end
 
-    // Line reads: data two cycles after the grant
+    // Line reads: data QPS_BUF_RD_LAT cycles after the grant
     line_rd_rsp = '0;
-    if (line_due[1]) begin
+    if (line_due[QPS_BUF_RD_LAT-1]) begin
       line_rd_rsp.valid = 1'b1;
-      line_rd_rsp.data  = line_data[line_due_line[1]];
+      line_rd_rsp.data  = line_data[line_due_line[QPS_BUF_RD_LAT-1]];
     end
-    line_due[1] = line_due[0];
-    line_due_line[1] = line_due_line[0];
+    for (int k = QPS_BUF_RD_LAT - 1; k > 0; k--) begin
+      line_due[k] = line_due[k-1];
+      line_due_line[k] = line_due_line[k-1];
+    end
     line_due[0] = 1'b0;
     line_rd_gnt = 1'b0;
     if (line_rd_req.valid && $urandom_range(99) < line_grant_percent) begin
@@ -890,10 +899,10 @@ module qps_tb_egress_env
             if (t_listed[id] == t_nlines[id])
               tail_at[s] = cycle + (($urandom_range(
                   9
-              ) == 0) ? $urandom_range(
+              ) == 0 && !rate_on) ? $urandom_range(
                   5, 40
               ) : $urandom_range(
-                  2
+                  rate_on ? 1 : 2
               ));
           end
           if ((t_listed[id] == t_nlines[id] && cycle >= tail_at[s])
@@ -1116,6 +1125,73 @@ module qps_tb_egress_env
     for (int s = 0; s < NSRC; s++) src_on[s] = 1'b1;
   endtask
 
+  // Sources at their link rates, everything else at full speed: no TLP may pause
+  task automatic rate_window(int window);
+    int first;
+    int started;
+    int gapped;
+    int guard;
+    bit settled;
+    $display("egress %s port %0d: rate window of %0d cycles", NAME, PORT, window);
+
+    // Mixed link speeds, negotiated and kept by the sources
+    for (int s = 0; s < NSRC; s++) begin
+      src_on[s]  = 1'b1;
+      src_gap[s] = $urandom_range(0, 6);
+    end
+    for (int s = 0; s < NPORTS; s++) begin
+      src_speed[s]  = 5 - (($urandom_range(3) == 0) ? $urandom_range(1, 3) : 0);
+      link_speed[s] = 4'(src_speed[s]);
+    end
+    for (int c = 0; c < QPS_CLASSES; c++) begin
+      hdr_infinite[c]  = 1'b1;
+      data_infinite[c] = 1'b1;
+    end
+    ready_percent = 100;
+    grant_percent = 100;
+    line_grant_percent = 100;
+    repeat (4) tick();
+
+    // Generate, then drain
+    rate_on = 1'b1;
+    first = t_count;
+    generate_on = 1'b1;
+    repeat (window) tick();
+    generate_on = 1'b0;
+    guard = 0;
+    do begin
+      tick();
+      guard++;
+      settled = 1'b1;
+      for (int id = first; id < t_count; id++) if (!t_src_done[id]) settled = 1'b0;
+    end while (!settled && guard < 20000);
+    rate_on = 1'b0;
+    check(settled, "rate window did not drain");
+
+    // Every started TLP of the window kept its beats back to back
+    started = 0;
+    gapped = 0;
+    for (int id = first; id < t_count; id++) begin
+      if (!t_rate[id] || !t_sop[id]) continue;
+      started++;
+      if (t_gap[id]) begin
+        gapped++;
+        if (gapped <= 5)
+          check(1'b0, $sformatf("TLP %0d (source %0d at speed %0d, %0d lines) paused inside",
+                                id, t_src[id], src_speed[t_src[id] < NPORTS ? t_src[id] : 0],
+                                t_nlines[id]));
+      end
+    end
+    $display("egress %s port %0d: rate window sent %0d TLPs, %0d paused", NAME, PORT, started,
+             gapped);
+    check(started > 50, $sformatf("rate window started only %0d TLPs", started));
+    check(gapped == 0, $sformatf("%0d TLPs paused in the rate window", gapped));
+    for (int s = 0; s < NPORTS; s++) begin
+      src_speed[s]  = 5;
+      link_speed[s] = 4'd5;
+    end
+  endtask
+
   task automatic close_port(bit contained, bit link_down);
     n_closes++;
     port_state = PORT_CLOSED_STATE;
@@ -1153,6 +1229,7 @@ module qps_tb_egress_env
     n_intx_evt = 0;
     lines_free = QPS_LINES;
     fixed_payload = 0;
+    rate_on = 1'b0;
     share_on = 1'b0;
     share_total = 0;
     share_starts_full = 0;
@@ -1375,6 +1452,8 @@ module qps_tb_egress_env
         $display("egress %s port %0d: one port source, no share window", NAME, PORT);
       end
     end
+
+    rate_window(3000);
 
     final_checks();
     check(stall_seen, "stall timer never fired");
