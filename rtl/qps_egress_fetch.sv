@@ -302,20 +302,40 @@ module qps_egress_fetch
   assign lb_discard = !lb_empty && ctx[lb_head.ctx].done;
   assign lb_pop = lb_discard || build_pop;
 
+  // Keep the data and the context index in two FIFOs that move together. The
+  // flow maps a single array above 4,096 bits to a RAM macro, and the line
+  // buffer must be read in the cycle it is addressed.
   qps_fifo #(
-      .data_t(lb_entry_t),
+      .data_t(logic [QPS_LINE_BITS-1:0]),
       .DEPTH (LINE_BUF)
   ) u_line_buf (
       .clk(clk),
       .rst_n(rst_n),
       .push(lrsp_now),
-      .push_data('{data: line_rd_rsp.data, ctx: lrsp_ctx}),
+      .push_data(line_rd_rsp.data),
       .pop(lb_pop),
-      .head(lb_head),
+      .head(lb_head.data),
       .empty(lb_empty),
       .full(lb_full),
       .count(lb_count)
   );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  qps_fifo #(
+      .data_t(logic [CTX_W-1:0]),
+      .DEPTH (LINE_BUF)
+  ) u_line_ctx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(lrsp_now),
+      .push_data(lrsp_ctx),
+      .pop(lb_pop),
+      .head(lb_head.ctx),
+      .empty(),
+      .full(),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
