@@ -349,13 +349,20 @@ module qps_egress
         .grant(choice)
     );
 
-    // Hide INTx heads from the scheduler and pop the chosen one
+    // Hide INTx heads from the scheduler
     always_comb begin
       for (int s = 0; s < NSRC; s++) begin
         sched_valid[s] = head_valid[s];
-        consume_pop[s] = '0;
         if (s > 0 && s < NPORTS && head_token[s][QPS_CLS_P].intx)
           sched_valid[s][QPS_CLS_P] = 1'b0;
+      end
+    end
+
+    // Pop the chosen message. This block stays apart from the one above,
+    // because the choice depends on the scheduler's pops.
+    always_comb begin
+      for (int s = 0; s < NSRC; s++) begin
+        consume_pop[s] = '0;
         if (s < NPORTS && take && choice[s]) consume_pop[s][QPS_CLS_P] = 1'b1;
       end
     end
