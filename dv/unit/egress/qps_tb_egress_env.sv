@@ -210,6 +210,7 @@ module qps_tb_egress_env
   longint      cycle;
   bit          prev_tx_valid;
   bit          prev_accept;
+  longint      sop_shown;
   bit          prev_port_open;
   bit          drained_last;
 
@@ -734,8 +735,10 @@ module qps_tb_egress_env
     end
 
     // A TLP starts only while the port is open
-    if (tx_valid && tx_sop && (!prev_tx_valid || prev_accept))
+    if (tx_valid && tx_sop && (!prev_tx_valid || prev_accept)) begin
       check(prev_port_open, "TLP started on a closed port");
+      sop_shown = cycle;
+    end
     prev_tx_valid  = tx_valid;
     prev_port_open = port_open;
 
@@ -753,10 +756,16 @@ module qps_tb_egress_env
         bit known;
         check(tx_tlp < 0, "sop before the eop of the last TLP");
         id = int'({tx_data[87:80], tx_data[95:88]});
-        // A bad TLP may be released while its sop waits in the transmit register
-        known = id < t_count && !t_sop[id]
-            && (t_in_dut[id] || (t_released[id] && bad_state(t_state[id])));
-        check(known, $sformatf("sop of unknown TLP %0d", id));
+        // A bad TLP released while its sop already waited in the transmit register still sends that
+        // sop, because a presented beat is held until ready, and then ends with a nullified eop
+        known = id < t_count && !t_sop[id] && (t_in_dut[id] || (t_released[id]
+            && bad_state(t_state[id]) && sop_shown < t_release_cycle[id]));
+        if (id < t_count)
+          check(known, $sformatf(
+                "sop of TLP %0d not held (sent %0d, held %0d, taken %0d, released %0d at %0d, tail %0d, sop since %0d)",
+                id, t_sop[id], t_in_dut[id], t_taken[id], t_released[id], t_release_cycle[id],
+                t_state[id], sop_shown));
+        else check(known, $sformatf("sop of unknown TLP %0d", id));
         if (id < t_count) check(!t_intx[id], $sformatf("INTx message %0d transmitted", id));
         if (known) begin
           check_order(id);
@@ -1400,7 +1409,13 @@ module qps_tb_egress_env
           fc_limit_valid = 1'b0;
         end
         if (cycle > close_cycle + 5000) begin
-          check(1'b0, "port did not drain");
+          check(1'b0, $sformatf(
+                "port did not drain (queue empty %0d, fetch idle %0d, consume idle %0d, transmit valid %0d)",
+                u_dut.queue_empty, u_dut.fetch_idle, u_dut.consume_idle, tx_valid));
+          for (int id = 0; id < t_count; id++)
+          if (t_in_dut[id] && !t_discarded[id])
+            $display("egress %s port %0d: TLP %0d held, source %0d class %0d tail %0d, INTx %0d, popped at %0d",
+                     NAME, PORT, id, t_src[id], t_cls[id], t_state[id], t_intx[id], t_pop_cycle[id]);
           port_state = PORT_OPEN;
         end
         // Reopen on drained of the last cycle, as containment does
