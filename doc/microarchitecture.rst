@@ -332,8 +332,9 @@ weaknesses.
 Flop stores
 -----------
 
-The table lists every store above 2,000 bits outside the RAM macros in the
-ingress and the buffer, summed over the instances of a build.
+The table lists every store above 2,000 bits outside the RAM macros,
+summed over the instances of a build. ``make synth`` prints the flip-flop
+bits of every unit.
 
 .. list-table::
    :header-rows: 1
@@ -371,6 +372,21 @@ ingress and the buffer, summed over the instances of a build.
        TLPs reach stage 5 at most one per cycle, and a line is reported at
        least four cycles after its beat leaves stage 5, so eight slots cover
        single-beat TLPs with a skid wait of up to four cycles.
+   * - Egress line buffers
+     - 14,336 bits (8 lines upstream, 5 lines on each of four x4 ports)
+     - 12,288 bits (3 x 8 lines)
+     - The six-cycle read loop of the egress pipeline below, with two more
+       lines on an x8 port that fill while transmit ready is low. An x4 port
+       takes a line every second cycle, so three lines cover its loop.
+   * - Egress path FIFOs
+     - 15,963 bits
+     - 15,615 bits
+     - A FIFO per source and class holds one token for each header-store
+       entry of that class of the source (its header credits plus the two
+       spares), because every TLP a source holds can be queued toward one
+       egress at once, and a full FIFO would have to stall the source's
+       ingress. The figures are the flip-flop bits of the path queues that
+       ``make synth`` printed for the RTL before INTx consumption was added.
 
 Egress data path
 ----------------
