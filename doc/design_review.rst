@@ -128,7 +128,7 @@ fixes, and rows RF-1 to RF-8 from a review of the landed RTL and testbench.
      - An Assert_INTx queued before a link-down reaches the head of the upstream path afterwards and sets a wire that nothing will clear.
      - serious
      - From a link-down or containment until the port reopens, its wires are held clear and its queued INTx messages are consumed without a record.
-     - Top-level test ``intx_behind_credits``. It fails until INTx messages are taken from the upstream posted path (see the known issues).
+     - Top-level test ``intx_behind_credits`` (its third phase: posted writes and an Assert_INTA behind a host short of credits, then a link failure, then the credits returned)
    * - SR-5
      - An idle upstream writer takes the shared pool, and four drives with 128 completion data credits each cannot reach 48 bytes per cycle upstream.
      - serious
@@ -163,7 +163,7 @@ fixes, and rows RF-1 to RF-8 from a review of the landed RTL and testbench.
      - Wide data registers were reset, and every output, data included, was gated with the core reset.
      - minor
      - Only control outputs are gated during reset, data outputs are undefined while their valid is low, and the ingress, routing, configuration and containment units keep data registers out of reset. In the egress the order-queue slots, the line buffer, the header copies, the transmit data, dword count and context, and the INTx event fields are out of reset. The fetch stage still resets its context records, line-read pipeline and the fields of its release, answer and record outputs.
-     - ``make synth`` reports the data pins and flop enables a reset synchronizer reaches, per unit (not yet run on this RTL)
+     - ``make synth`` names every pin a reset synchronizer reaches, and fails if one is a data output. On this RTL the reset reaches only the control outputs (19 ports in the accelerator build, 33 in the storage build) and the synchronizers' own chains.
    * - RF-7
      - The random test carried no errors, link events or resets.
      - serious
@@ -173,4 +173,4 @@ fixes, and rows RF-1 to RF-8 from a review of the landed RTL and testbench.
      - About 130,000 flip-flop bits sat outside the macros, some without a sizing reason.
      - minor
      - Every ingress and buffer store above 2,000 bits has its sizing reason in the microarchitecture document. The ingress pack slots were halved and the accelerator skid cut to one line. ``make synth`` prints flip-flop bits per unit.
-     - ``make synth`` (not yet run on this RTL), buffer unit testbench (DR-16 case)
+     - ``make synth`` (flip-flop bits per unit), buffer unit testbench (DR-16 case). The egress line buffers and path FIFOs now have their sizing reasons too.

@@ -138,11 +138,21 @@ of one unit.
 
 ### CI time
 
-`make test` took 1,591 s and `make mutants` 2,148 s on the 8-core machine
-from an empty compiler cache before the build settings above, measured
-apart while other work loaded the machine (load average 9 to 12). `make
-formal` took 38 s, and `make lint` and `make elab` about a minute each.
-`bash .ci/run` has not been timed end to end since, on 8 or on 2 cores.
+One `bash .ci/run` on a clean clone of this tree, with an empty `HOME` and
+an empty compiler cache, took 1,075 s of wall time on the 8-core machine
+(8 jobs) while a synthesis run shared the machine (load average 2 to 9).
+Its phases took the wall times below, and lint, elab and test together
+took 599 s. The run used 117 minutes of CPU (109.5 user, 7.7 system), so
+on a two-core machine it would take about 59 minutes at least, which was
+not measured.
+
+| Phase | Make target | Wall time on 8 cores |
+|---|---|---|
+| Lint | `make lint` | 25 s |
+| Elaboration | `make elab` | 30 s |
+| Formal | `make formal` | 40 s |
+| Tests | `make test` | 544 s |
+| Planted faults | `make mutants` | 426 s |
 
 The build figures below are CPU seconds (user and system) of one cold
 build each, from an empty compiler cache, measured with three jobs on a
@@ -150,7 +160,7 @@ shared machine. They are CPU time rather than wall time because the load
 of the machine varied. CPU time also grows with the load: the ingress
 testbench took 662 CPU seconds (255 in Verilator) at a load average near 18
 and 450 (90 in Verilator) near 5. Most figures were taken at a load of 15 to
-19, so the estimate below is high for an idle machine.
+19, so they are high for an idle machine.
 
 | Build | Before | After | Largest file compile, before and after |
 |---|---|---|---|
@@ -186,27 +196,11 @@ seconds together. The storage `random_events` run on seed 3 runs into its
 cycle watchdog at cycle 4,000,000 after 485 CPU seconds (638 s of wall time
 here, and about ten minutes in an earlier `make test`).
 
-The wall time of `bash .ci/run` with the final settings has not been
-measured. It was estimated from the figures above as the larger of the CPU
-seconds of a phase divided by the number of cores and the longest chain of
-jobs that must run in order. The accelerator testbench and runs were taken as
-equal to the storage ones (without the stalled run), each unit run on seeds
-2 and 3 as equal to seed 1, and the two cocotb jobs were left out because
-they were not measured, so the estimate is low by their time.
-
-| Phase | CPU seconds | 8 cores | 2 cores |
-|---|---|---|---|
-| `make lint`, `make elab`, `make formal` | not measured | about 2.6 minutes, the wall time measured before | about 4 minutes |
-| `make test` | about 4,150 (2,500 building, 1,650 running) | 11 to 13 minutes, set by building `tb_storage` and then the stalled run of 8 to 10 minutes | about 35 minutes |
-| `make mutants` | 2,000 to 3,300, of which Verilator 1,200 to 2,500 | 6 to 10 minutes, set by the unmutated ingress build and then one ingress fault, each translated in 90 to 255 s | 17 to 28 minutes |
-| `bash .ci/run` | 6,150 to 7,450 and lint, elab and formal | 20 to 26 minutes | 56 to 67 minutes |
-
-The largest costs left are the stalled `random_events` run, which together
-with the storage build that must come before it keeps `make test` over ten
-minutes on any number of cores, Verilator on the
-ingress unit testbench (90 to 255 CPU seconds, repeated for each of its
-seven planted faults because every fault needs its own translation), and the
-two top-level testbench builds.
+Before these settings, `make test` took 1,591 s and `make mutants` 2,148 s
+on the same machine from an empty compiler cache, and the storage
+`random_events` run on seed 3 stalled until its cycle watchdog, because the
+test waited without bound for a contained port to send. That wait is now
+bounded, and the run ends normally.
 
 ## Measured results
 
@@ -221,6 +215,12 @@ two top-level testbench builds.
 | Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 61 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds) | `make test` |
 | Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues); the ingress rows were rerun after their testbench was corrected | `make mutants` |
 | Formal proofs of the order queue (FIFOs of 2) and one buffer bank (8 rows) | every property proved or bounded as documented | 4 proofs complete, the order queue with all three classes bounded at 8 cycles, in 38 s | `make formal` |
+| Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build -5.7 ps (3 endpoints failing), accelerator build 67.8 ps; measured before the last change to `qps_egress.sv`, which splits one combinational block in two and leaves the logic as it was | `make synth` |
+| Slack of the loops named by the design review | at least 0 | scheduler 318.4 ps, bank allocation 359.5 ps, free bitmap 175.0 ps (storage); 328.5, 336.0 and 192.7 ps (accelerator) | `make synth` |
+| Cells and macros after synthesis | none given | storage 860,748 cells, 166,861 um2, 60 macros; accelerator 588,228 cells, 129,232 um2, 50 macros | `make synth` |
+| Flip-flop bits outside the macros | none given | storage 119,261, accelerator 80,450 | `make synth` |
+| Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains | `make synth` |
+| `bash .ci/run`, 8 cores, empty compiler cache | 30 minutes for the whole run, 10 for lint, test and elab | 1,075 s for the whole run, 599 s for lint, elab and test | `bash .ci/run` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
 | Murphi live-context model | under 5 minutes | 1,018,846 states in 131 s | `make model` |
 
@@ -248,8 +248,8 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | `make coverage` | target not measured | The coverage builds and runs have not completed, so no line or branch figure exists, and the target is not in CI. A probe with `smoke` alone (storage, seed 1) gave 85.9 percent of lines and 75.2 percent of branches. The testbench and RTL contain no SystemVerilog cover points, so that part of the target is missed. |
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
-| Timing closure | not done | `make synth` was not run on this RTL, so the reset-reach and flip-flop figures it now prints are not measured. The last run (accelerator build, earlier RTL) met 575 MHz on data paths, and the storage build missed by 4.6 ps on two endpoints. `make pnr` has not been run. |
+| Timing closure, storage build | target missed | `make synth` on this RTL misses 575 MHz at the slow corner by 5.7 ps on 3 endpoints of the storage build, all on the path from the header store's slow-path cursor (`u_store.slow_cur`) to the data credit allocation (`u_credit.data_alloc`) of an x4 ingress, 26 cells deep. The accelerator build meets it with 67.8 ps. The RTL before the ingress self-close and the bank read claim met it in both builds (storage 5.0 ps, accelerator 38.2 ps). The path needs one more register stage. Timing is after synthesis only, with no placement, clock tree or routing, and `make pnr` has not been run. |
 | Reset of egress data registers | partial | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs. The egress fetch stage still resets its context records, its line-read pipeline and the fields of its release, answer and record outputs. |
-| CI time | target missed | Before the present build settings, `make test` alone took 1,591 s and `make mutants` 2,148 s from an empty compiler cache. With them, `bash .ci/run` is estimated at 20 to 26 minutes on 8 cores and 56 to 67 minutes on 2 cores (see CI time under Running), not measured, against ten minutes for lint, test and elab and thirty for the whole run. The stalled storage `random_events` run on seed 3 alone keeps `make test` over ten minutes. |
+| CI time on two cores | not measured | `bash .ci/run` took 1,075 s on 8 cores (lint, elab and test 599 s). It used 117 minutes of CPU, so on a two-core machine it would take about an hour, over the thirty minutes of the whole run and the ten of lint, test and elab. |
 | Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The top-level model decides forward or answer from the link state when a TLP is received and does not yet accept both outcomes near a link-up, as the specification allows. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof. A reader's wait for a bank is not bounded by a proof either, because x4 readers give way to the x8 reader and reads of eligible banks give way in the cycle after a writer waited. |
