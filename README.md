@@ -213,7 +213,7 @@ bounded, and the run ends normally.
 | Last completion owed after a stall trigger | at most 256 cycles | 43 cycles (test `stall_trigger`, both builds) | `make test` |
 | Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 10 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds) | `make test` |
 | Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 61 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds) | `make test` |
-| Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues); the ingress rows were rerun after their testbench was corrected | `make mutants` |
+| Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues), in the `bash .ci/run` above | `make mutants` |
 | Formal proofs of the order queue (FIFOs of 2) and one buffer bank (8 rows) | every property proved or bounded as documented | 4 proofs complete, the order queue with all three classes bounded at 8 cycles, in 38 s | `make formal` |
 | Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build -5.7 ps (3 endpoints failing), accelerator build 67.8 ps; measured before the last change to `qps_egress.sv`, which splits one combinational block in two and leaves the logic as it was | `make synth` |
 | Slack of the loops named by the design review | at least 0 | scheduler 318.4 ps, bank allocation 359.5 ps, free bitmap 175.0 ps (storage); 328.5, 336.0 and 192.7 ps (accelerator) | `make synth` |
