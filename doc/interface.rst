@@ -896,9 +896,10 @@ both orders. A checker flags only a pass that these rules forbid.
 Receive checks
 ==============
 
-The ingress ignores receive beats while fc_valid or link_up is low. Every
-other TLP gets exactly one disposition, decided by the first rule that
-applies in this list.
+The ingress ignores a sop beat while fc_valid or link_up is low. The later
+beats of a TLP whose sop was taken are received while link_up is high, also
+after fc_valid has fallen. Every TLP taken gets exactly one disposition,
+decided by the first rule that applies in this list.
 
 #. Nullified. The eop beat has nullify set, or link_up falls while the TLP is
    open. The TLP is discarded without a record and is not counted against
@@ -1241,7 +1242,7 @@ Concurrent events
    * - Containment trigger and a TLP mid-cut-through toward the port
      - The TLP ends with a nullified eop by T + 16 unless its eop is accepted first (see Containment).
    * - Containment trigger and a TLP being received on the port
-     - The TLP is dropped as CONTAINED, and any egress forwarding it ends it with a nullified eop.
+     - The TLP gets the disposition of the first receive check that applies (nullified, TRUNCATED, MALFORMED or OVERFLOW ahead of CONTAINED), and any egress forwarding it ends it with a nullified eop.
    * - A TLP found nullified, truncated or malformed at its tail while it is forwarded cut-through
      - An egress that has started it ends it with a nullified eop, and no egress starts it afterwards. Its one record (none if nullified) gives the receive reason, never PORT_CLOSED.
    * - link_up falls in the cycle an eop beat is accepted
