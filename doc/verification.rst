@@ -62,6 +62,59 @@ scoreboard matches every transmitted TLP byte for byte against the
 predictions, checks the ordering rules on every path, and reads the
 per-reason record counters of each bridge at the end of each test.
 
+Random tests
+------------
+
+``random`` sends 2,000 requests from randomly chosen ports, and
+``random_events`` sends 1,500 and injects an event before a transaction with
+a chance of 3 percent. The traffic profile (request mix, sizes, digest,
+Relaxed Ordering, ID-Based Ordering, poisoning, receive gaps, transmit
+backpressure and split completions) is drawn once per seed. Each partner
+advertises infinite completion credits with even chance, and half of the
+downstream partners give only two non-posted header credits.
+
+The events are a malformed, poisoned, nullified, truncated or unroutable TLP,
+a receiver overflow, a surprise link-down, a poisoned write on an armed port,
+an egress stall, Secondary Bus Reset, Link Disable, a move of a port's bus
+numbers or memory window, rst_n and an upstream link-down. A contained port is
+released after the event. Bus numbers and windows are moved only once no
+delivery is owed, because the model accepts both values of a write in flight
+only when both forward the TLP. After the drain, the test reads every record
+counter, the log FIFO count, QPS_LOG_FULL_DROPS and the head record of every
+bridge, and QPS_BUF_STATUS. A test in which no beat moves for 100,000 cycles
+while deliveries are owed fails at once.
+
+You run one seed outside the suite on a built testbench as
+``build/tb_storage/Vqps_tb_top +test=random_events +seed=N +verilator+seed+N
++verilator+rand+reset+2``, and ``+verbose`` adds every expectation, delivery
+and model decision to the log.
+
+Model tolerances
+----------------
+
+The model accepts either outcome in the following cases, which the
+specification leaves open.
+
+* Hot reset and records. The specification gives no time within which a
+  dropped TLP gets its record, and a hot reset discards every TLP that the
+  switch still holds. At an upstream link-down, the model therefore takes a
+  record as possibly lost when the switch may not have written it yet (the
+  TLP's eop arrived within 32 cycles before, or a drop toward a closed port is
+  still within its 264-cycle window), and a drop it has not settled yet as
+  possibly written. A later read of that record counter or of
+  QPS_LOG_FULL_DROPS is accepted at any value in the resulting range, and the
+  log FIFO of the bridge is no longer compared when such a record would have
+  been stored in it.
+* Reopen at link-up. A TLP is taken as routed between its sop and 32 cycles
+  later. When a port's link comes up, a TLP that the model gave a closed
+  outcome may also be forwarded if its sop was at most 32 cycles before the
+  link-up. The port may still be closed until 4 cycles after the link-up,
+  plus 2 cycles for every TLP with a closed outcome toward it that can have
+  been routed in the 64 cycles before the link-up (or since fc_valid rose, if
+  that was later). A TLP whose sop comes before the end of that window may get
+  either outcome, and each one adds 2 cycles to the window. A drop in either
+  case is given a record time that reaches 264 cycles past the window.
+
 Planted faults
 --------------
 

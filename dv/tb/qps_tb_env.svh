@@ -288,8 +288,14 @@ class qps_env extends qps_port_listener;
   endfunction
 
   virtual function void rx_finished(int port, qps_rx_item item);
-    if (item.aborted) model.ingress_aborted(port, item);
-    else if (!item.nullify) model.ingress(port, item);
+    model.record_due = item.end_cycle + qps_model::RECORD_LATENCY;
+    if (item.aborted) begin
+      qps_report::debug($sformatf("port %0d: %s from %0d cut at %0d%s", port, item.tlp.sprint(),
+                                  item.start_cycle, item.end_cycle,
+                                  item.nullify ? " by a nullified eop" : " by link-down"));
+      model.ingress_aborted(port, item);
+    end else if (!item.nullify) model.ingress(port, item);
+    model.record_due = -1;
   endfunction
 
   virtual function void tx_delivered(int port, qps_tlp tlp);

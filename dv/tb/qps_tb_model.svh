@@ -76,6 +76,22 @@ typedef struct {
   longint latest;
 } log_record_t;
 
+// Record that a hot reset can still discard, until the cycle it is written by at the latest
+typedef struct {
+  int port;
+  int reason;
+  bit full;
+  longint written_by;
+} recent_record_t;
+
+// TLP routed toward a downstream port while the port was closed
+class qps_closed_route;
+  qps_expect item;
+  qps_tlp out;
+  int port;
+  longint start;
+endclass
+
 // Result of routing one TLP
 typedef enum int {
   ROUTE_FORWARD,
@@ -153,6 +169,24 @@ class qps_model extends qps_commit_hook;
   longint discard_cycle;
   longint upstream_down_cycle;
   bit log_inexact[NUM_PORTS];
+
+  // Records of TLPs the switch may still hold, and how far a hot reset may have moved the
+  // counts below or above the model's
+  localparam int RECORD_LATENCY = 32;
+  longint record_due;
+  recent_record_t recent_records[$];
+  int lost_records[NUM_PORTS][NUM_REASONS];
+  int lost_full_drops[NUM_PORTS];
+  int extra_records[NUM_PORTS][NUM_REASONS];
+  int extra_full_drops[NUM_PORTS];
+
+  // Reopen at link-up. A TLP is routed from its header some cycles after its sop, and the port
+  // opens only after what was queued toward it while closed has gone, so near a link-up either
+  // outcome is accepted.
+  localparam int ROUTE_LATENCY = 32;
+  longint fc_valid_rise[NUM_PORTS];
+  longint reopen_until[NUM_PORTS];
+  qps_closed_route closed_routes[$];
 
   function new(qps_env env);
     this.env = env;
@@ -332,6 +366,15 @@ class qps_model extends qps_commit_hook;
     record_earliest = -1;
     record_latest = -1;
     foreach (log_inexact[p]) log_inexact[p] = 1'b0;
+    record_due = -1;
+    recent_records.delete();
+    closed_routes.delete();
+    fc_valid_rise = '{default: -1};
+    reopen_until = '{default: -1};
+    lost_records = '{default: '{default: 0}};
+    lost_full_drops = '{default: 0};
+    extra_records = '{default: '{default: 0}};
+    extra_full_drops = '{default: 0};
   endfunction
 
   // Hot reset from an upstream link-down
@@ -599,8 +642,63 @@ class qps_model extends qps_commit_hook;
     record.earliest = (record_earliest >= 0) ? record_earliest : qps_report::cycle;
     record.latest = (record_latest >= 0) ? record_latest : qps_report::cycle;
     log_records[port]++;
+    note_recent(port, reason, log_fifo[port].size() >= 4, record.latest);
     place_record(port, record);
     sb.add_record(port, reason);
+  endfunction
+
+  // Keep the records that a hot reset could still take back
+  function void note_recent(int port, int reason, bit full, longint latest);
+    recent_record_t recent;
+    recent.port = port;
+    recent.reason = reason;
+    recent.full = full;
+    recent.written_by = (record_due > latest) ? record_due : latest;
+    while (recent_records.size() > 0 && recent_records[0].written_by < qps_report::cycle)
+      void'(recent_records.pop_front());
+    recent_records.push_back(recent);
+  endfunction
+
+  // The specification gives no time for a drop record, so a TLP that ended shortly before a hot
+  // reset may still be held and be discarded without one. A drop the model has not settled yet
+  // may likewise have been written already.
+  function void hot_reset_records();
+    int extra_stored[NUM_PORTS] = '{default: 0};
+    foreach (recent_records[i]) begin
+      recent_record_t recent = recent_records[i];
+      if (recent.written_by < qps_report::cycle) continue;
+      lost_records[recent.port][recent.reason]++;
+      if (recent.full) lost_full_drops[recent.port]++;
+      else log_exact[recent.port] = 1'b0;
+      qps_report::info($sformatf("model: port %0d record of reason %0d may be lost to the hot reset",
+                                 recent.port, recent.reason));
+    end
+    recent_records.delete();
+    foreach (sb.pending[i])
+    foreach (sb.pending[i].alts[a]) begin
+      qps_outcome alt = sb.pending[i].alts[a];
+      if (alt.kind != OUT_DROP) continue;
+      extra_records[alt.port][alt.reason]++;
+      if (log_fifo[alt.port].size() + extra_stored[alt.port] >= 4) extra_full_drops[alt.port]++;
+      else log_exact[alt.port] = 1'b0;
+      extra_stored[alt.port]++;
+      qps_report::info($sformatf("model: port %0d record of reason %0d may be written before the hot reset",
+                                 alt.port, alt.reason));
+    end
+  endfunction
+
+  // How far a counter read may fall below and rise above the model's count
+  function void count_spread(int bridge, int offset, output int below, output int above);
+    below = 0;
+    above = 0;
+    if (offset >= REG_REASON_COUNT0 && offset < REG_REASON_COUNT0 + 4 * NUM_REASONS) begin
+      below = lost_records[bridge][(offset-REG_REASON_COUNT0)/4];
+      above = extra_records[bridge][(offset-REG_REASON_COUNT0)/4];
+    end
+    if (offset == REG_LOG_FULL_DROPS) begin
+      below = lost_full_drops[bridge];
+      above = extra_full_drops[bridge];
+    end
   endfunction
 
   function bit same_record(log_record_t a, log_record_t b);
@@ -915,6 +1013,67 @@ class qps_model extends qps_commit_hook;
     end
   endfunction
 
+  // Remember a TLP routed toward a closed port, which its link-up may still let through
+  function void note_closed_route(qps_expect item, int target, qps_tlp out);
+    qps_closed_route route;
+    if (target == 0 || item.rx == null) return;
+    while (closed_routes.size() > 0 &&
+           closed_routes[0].start + ROUTE_LATENCY + 64 < qps_report::cycle)
+      void'(closed_routes.pop_front());
+    route = new();
+    route.item = item;
+    route.out = out;
+    route.port = target;
+    route.start = item.rx.start_cycle;
+    closed_routes.push_back(route);
+  endfunction
+
+  // Give the drop alternatives of a TLP toward a reopening port the window of their record
+  function void window_drops(qps_expect item, int target, int first_alt, longint earliest,
+                             longint latest);
+    for (int a = first_alt; a < item.alts.size(); a++)
+    if (item.alts[a].kind == OUT_DROP && item.alts[a].port == target) begin
+      item.alts[a].earliest = earliest;
+      item.alts[a].latest = latest;
+    end
+  endfunction
+
+  // A TLP whose sop came before the port can have opened may still meet it closed
+  function void reopen_outcome(qps_expect item, int source, int target, qps_tlp tlp);
+    int first_alt = item.alts.size();
+    if (target == 0 || item.rx == null || item.rx.start_cycle > reopen_until[target]) return;
+    add_closed_outcome(item, source, target, tlp);
+    window_drops(item, target, first_alt, item.rx.start_cycle, reopen_until[target] + 264);
+    reopen_until[target] += 2;
+    qps_report::debug($sformatf("model: port %0d may still be closed for %s", target, tlp.sprint()));
+  endfunction
+
+  // At link-up, the port opens once what was routed toward it while closed has gone. A TLP
+  // routed then, or later than the model saw it, may be forwarded on the new link.
+  function void reopen_window(int port);
+    int backlog = 0;
+    longint since = qps_report::cycle - 64;
+    qps_closed_route kept[$];
+    if (fc_valid_rise[port] > since) since = fc_valid_rise[port];
+    foreach (closed_routes[i])
+    if (closed_routes[i].port == port && closed_routes[i].start + ROUTE_LATENCY >= since) backlog++;
+    reopen_until[port] = qps_report::cycle + 4 + 2 * backlog;
+    foreach (closed_routes[i]) begin
+      qps_closed_route route = closed_routes[i];
+      if (route.port != port) begin
+        kept.push_back(route);
+        continue;
+      end
+      if (route.start + ROUTE_LATENCY < qps_report::cycle || route.item.met || route.item.resolved)
+        continue;
+      window_drops(route.item, port, 0, route.start, reopen_until[port] + 264);
+      route.item.add(forward_to(port, route.out));
+      qps_report::debug($sformatf("model: port %0d may forward %s on its new link", port,
+                                  route.out.sprint()));
+    end
+    closed_routes = kept;
+  endfunction
+
   // Predict the outcome of one received TLP
   function void ingress(int port, qps_rx_item rx);
     byte_q_t frame = rx.tlp.to_bytes();
@@ -1018,8 +1177,13 @@ class qps_model extends qps_commit_hook;
       default: begin
         item.barrier_free = 1'b0;
         set_ido(item, port, result.out);
-        if (port_closed_for(result.port)) add_closed_outcome(item, port, result.port, tlp);
-        else item.add(forward_to(result.port, result.out));
+        if (port_closed_for(result.port)) begin
+          add_closed_outcome(item, port, result.port, tlp);
+          note_closed_route(item, result.port, result.out);
+        end else begin
+          item.add(forward_to(result.port, result.out));
+          reopen_outcome(item, port, result.port, tlp);
+        end
         pending_write_outcome(item, port, tlp, result);
       end
     endcase
@@ -1077,6 +1241,8 @@ class qps_model extends qps_commit_hook;
       bit [31:0] value = read_register(bridge, offset);
       bit [31:0] known = known_bits(bridge, offset);
       qps_outcome outcome;
+      int below;
+      int above;
       cpl = new_completion(tlp, completer, CPL_SC, 4, 7'h0, 1);
       for (int b = 0; b < 4; b++) cpl.payload.push_back(value[8*b+:8]);
       item.set_order(cpl);
@@ -1084,6 +1250,20 @@ class qps_model extends qps_commit_hook;
       for (int b = 0; b < 4; b++)
       if (known[8*b+:8] != 8'hff) outcome.ignore_payload_bits(b, ~known[8*b+:8]);
       item.add(outcome);
+
+      // Accept every count a hot reset may have left
+      count_spread(bridge, offset, below, above);
+      for (longint other = longint'(value) - below; other <= longint'(value) + above; other++) begin
+        qps_tlp other_cpl;
+        bit [31:0] other_value = 32'(other);
+        if (other == value || other < 0) continue;
+        other_cpl = cpl.copy();
+        for (int b = 0; b < 4; b++) other_cpl.payload[b] = other_value[8*b+:8];
+        outcome = answer_at(port, other_cpl);
+        for (int b = 0; b < 4; b++)
+        if (known[8*b+:8] != 8'hff) outcome.ignore_payload_bits(b, ~known[8*b+:8]);
+        item.add(outcome);
+      end
     end
   endfunction
 
@@ -1216,8 +1396,16 @@ class qps_model extends qps_commit_hook;
     qps_cfg_write write;
     qps_outcome   outcome = item.alts[alternative];
     if (outcome.kind == OUT_DROP) begin
+      longint saved_earliest = record_earliest;
+      longint saved_latest = record_latest;
+      if (outcome.latest >= 0) begin
+        record_earliest = outcome.earliest;
+        record_latest = outcome.latest;
+      end
       if (item.source >= 0) add_record(outcome.port, outcome.reason, item.source, item.ingress);
       else add_record(outcome.port, outcome.reason, 7, outcome.tlp);
+      record_earliest = saved_earliest;
+      record_latest = saved_latest;
       return;
     end
 
@@ -1248,6 +1436,12 @@ class qps_model extends qps_commit_hook;
       if (write.data[9]) begin
         log_records[bridge] = log_fifo[bridge].size();
         log_full_drops[bridge] = 0;
+        lost_full_drops[bridge] = 0;
+        extra_full_drops[bridge] = 0;
+        foreach (lost_records[bridge][reason]) begin
+          lost_records[bridge][reason] = 0;
+          extra_records[bridge][reason] = 0;
+        end
         for (int reason = 0; reason < NUM_REASONS; reason++)
         if (sb.records.exists(bridge)) sb.records[bridge][reason] = 0;
       end
@@ -1282,6 +1476,7 @@ class qps_model extends qps_commit_hook;
       end
       link_up[port] = 1'b1;
       steady[port]  = 1'b1;
+      reopen_window(port);
       regs[port].set(REG_CTN_STS, 8, 1, 0);
       update_interrupts();
       return;
@@ -1304,6 +1499,7 @@ class qps_model extends qps_commit_hook;
   // A TLP can still complete in the cycle the link falls, so the discard waits a few cycles
   function void upstream_down();
     qps_report::info("model: upstream link down, hot reset");
+    hot_reset_records();
     hot_reset();
     foreach (sb.pending[i]) sb.pending[i].add(nothing());
     discard_cycle = qps_report::cycle + 4;
@@ -1370,6 +1566,7 @@ class qps_model extends qps_commit_hook;
         regs[p].set(REG_SLOT_CONTROL, 22, 1, env.dll[p].link_up);
         regs[p].set(REG_CTN_STS, 8, 1, !(env.dll[p].link_up && valid_now && !contained[p]));
       end
+      if (valid_now && !fc_valid[p]) fc_valid_rise[p] = qps_report::cycle;
       fc_valid[p] = valid_now;
       if (p != 0 && port_open(p)) closed_since[p] = -1;
       regs[p].set(REG_LINK_CONTROL, 16, 4, vif.link_speed);
@@ -1382,6 +1579,7 @@ class qps_model extends qps_commit_hook;
   // closed port is impossible from 16 cycles after the close, so 24 cycles are allowed.
   function int doomed_drop(qps_expect item);
     int drop = -1;
+    if (item.rx != null && qps_report::cycle <= item.rx.start_cycle + ROUTE_LATENCY) return -1;
     foreach (item.alts[a]) begin
       qps_outcome alt = item.alts[a];
       if (alt.kind == OUT_NONE) return -1;

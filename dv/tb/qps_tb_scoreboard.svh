@@ -21,12 +21,18 @@ class qps_outcome;
   byte_q_t mask;
   int abort_bridge;
 
+  // Cycles a drop record may be written in, when known only within a window
+  longint earliest;
+  longint latest;
+
   function new(outcome_e kind, int port, qps_tlp tlp = null, int reason = -1);
     this.kind = kind;
     this.port = port;
     this.tlp = tlp;
     this.reason = reason;
     abort_bridge = -1;
+    earliest = -1;
+    latest = -1;
     if (tlp != null) bytes = tlp.to_bytes();
   endfunction
 

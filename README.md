@@ -236,7 +236,6 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Egress start after a bad release | suspected fault | On the tree before the merge of the INTx and read-claim changes, with the egress unit testbench of that time, seed 1 showed the storage upstream egress present the sop of a TLP (919) in cycle 4,098 as a new beat, after the previous beat was accepted, while it had released that TLP as bad in cycle 4,097. The specification allows the sop of a bad TLP only if the egress had presented it before the tail turned bad, and the unit testbench now checks exactly that. The fetch stage is unchanged by the merge, so the fault may remain although seeds 1 to 7 of the egress unit testbench pass on the current tree. How the released context reaches the build stage has not been isolated. |
 | Unit testbench `egress`, seed 31 | weakness | Outside the suite's seeds, the storage upstream egress does not report drained within 5,000 cycles of a close, so the testbench flags that the port did not drain. At the time-out the egress was still popping and unwinding, and 26 TLPs, most of them from the generator source, were queued toward the closed port, because the sources keep enqueuing while it is closed. Whether the unwind rate of one context after each header read is too slow for the containment bound, or the stimulus simply never lets the queue empty, has not been isolated. |
 | Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until they are disposed of. A run of such TLPs faster than their disposal, while the partner uses every credit, could leave a TLP within credits without an entry, and it would be dropped as OVERFLOW. No test sends such a run. This follows from the cause of the former seed 2 failure of the ingress unit testbench, where three nullified posted TLPs held entries at once. |
-| `random_events` (storage seed 2) | failing test | After the drain, bridge 1 reads QPS_LOG_FULL_DROPS and its UNEXPECTED_CPL record counter one lower than the model predicts. Not isolated between model and RTL. The accelerator seeds fail on transmit gaps only (see above), and the storage seeds 1 and 3 pass. A TLP that follows a malformed or overflowing TLP is now dropped as CONTAINED from the trigger cycle, because the ingress closes itself on its own trigger. |
 | `trigger_mid_drain` (both) | failing test | A TLP that is being received when a stall trigger contains its port is logged as CONTAINED. When the containment's link-down cuts it, the specification makes it nullified without a record, and when its malformed tail arrives while the port is contained, it must be dropped as MALFORMED. |
 | Two triggers in one cycle on one port | not tested | Distinct triggers of one port cannot be aligned to one cycle from the port models, so `containment_two_ports` contains two ports in the same cycle instead. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
@@ -251,5 +250,5 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Timing closure, storage build | target missed | `make synth` on this RTL misses 575 MHz at the slow corner by 5.7 ps on 3 endpoints of the storage build, all on the path from the header store's slow-path cursor (`u_store.slow_cur`) to the data credit allocation (`u_credit.data_alloc`) of an x4 ingress, 26 cells deep. The accelerator build meets it with 67.8 ps. The RTL before the ingress self-close and the bank read claim met it in both builds (storage 5.0 ps, accelerator 38.2 ps). The path needs one more register stage. Timing is after synthesis only, with no placement, clock tree or routing, and `make pnr` has not been run. |
 | Reset of egress data registers | partial | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs. The egress fetch stage still resets its context records, its line-read pipeline and the fields of its release, answer and record outputs. |
 | CI time on two cores | not measured | `bash .ci/run` took 1,075 s on 8 cores (lint, elab and test 599 s). It used 117 minutes of CPU, so on a two-core machine it would take about an hour, over the thirty minutes of the whole run and the ten of lint, test and elab. |
-| Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The top-level model decides forward or answer from the link state when a TLP is received and does not yet accept both outcomes near a link-up, as the specification allows. |
+| Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The top-level model accepts both outcomes for a TLP toward a port near its link-up, in a window it derives from the TLP's sop and the TLPs it saw routed toward the closed port (see the verification document). The window rests on a routing time of at most 32 cycles after the sop, which the specification does not state, and a broadcast near a link-up is not given both outcomes, because the random tests send none. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof. A reader's wait for a bank is not bounded by a proof either, because x4 readers give way to the x8 reader and reads of eligible banks give way in the cycle after a writer waited. |
