@@ -70,8 +70,8 @@ Random tests
 a chance of 3 percent. The traffic profile (request mix, sizes, digest,
 Relaxed Ordering, ID-Based Ordering, poisoning, receive gaps, transmit
 backpressure and split completions) is drawn once per seed. Each partner
-advertises infinite completion credits with even chance, and half of the
-downstream partners give only two non-posted header credits.
+advertises infinite completion credits with even chance, and each downstream
+partner gives only two non-posted header credits with even chance.
 
 The events are a malformed, poisoned, nullified, truncated or unroutable TLP,
 a receiver overflow, a surprise link-down, a poisoned write on an armed port,
@@ -79,15 +79,15 @@ an egress stall, Secondary Bus Reset, Link Disable, a move of a port's bus
 numbers or memory window, rst_n and an upstream link-down. A contained port is
 released after the event. Bus numbers and windows are moved only once no
 delivery is owed, because the model accepts both values of a write in flight
-only when both forward the TLP. After the drain, the test reads every record
-counter, the log FIFO count, QPS_LOG_FULL_DROPS and the head record of every
-bridge, and QPS_BUF_STATUS. A test in which no beat moves for 100,000 cycles
-while deliveries are owed fails at once.
+only when both forward the TLP. After the drain, both tests read every record
+counter, QPS_LOG_CTL, QPS_LOG_FULL_DROPS and QPS_LOG_INFO of every bridge, and
+QPS_BUF_STATUS. A ``random_events`` run in which no beat moves for 100,000
+cycles while deliveries are owed fails at once.
 
 You run one seed outside the suite on a built testbench as
 ``build/tb_storage/Vqps_tb_top +test=random_events +seed=N +verilator+seed+N
-+verilator+rand+reset+2``, and ``+verbose`` adds every expectation, delivery
-and model decision to the log.
++verilator+rand+reset+2``, and ``+verbose`` adds the expectations, deliveries
+and model decisions to the log.
 
 Model tolerances
 ----------------
