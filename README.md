@@ -236,7 +236,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Egress start after a bad release | suspected fault | On the tree before the merge of the INTx and read-claim changes, with the egress unit testbench of that time, seed 1 showed the storage upstream egress present the sop of a TLP (919) in cycle 4,098 as a new beat, after the previous beat was accepted, while it had released that TLP as bad in cycle 4,097. The specification allows the sop of a bad TLP only if the egress had presented it before the tail turned bad, and the unit testbench now checks exactly that. The fetch stage is unchanged by the merge, so the fault may remain although seeds 1 to 7 of the egress unit testbench pass on the current tree. How the released context reaches the build stage has not been isolated. |
 | Unit testbench `egress`, seed 31 | weakness | Outside the suite's seeds, the storage upstream egress does not report drained within 5,000 cycles of a close, so the testbench flags that the port did not drain. At the time-out the egress was still popping and unwinding, and 26 TLPs, most of them from the generator source, were queued toward the closed port, because the sources keep enqueuing while it is closed. Whether the unwind rate of one context after each header read is too slow for the containment bound, or the stimulus simply never lets the queue empty, has not been isolated. |
 | Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until they are disposed of. A run of such TLPs faster than their disposal, while the partner uses every credit, could leave a TLP within credits without an entry, and it would be dropped as OVERFLOW. No test sends such a run. This follows from the cause of the former seed 2 failure of the ingress unit testbench, where three nullified posted TLPs held entries at once. |
-| `random_events` (storage seed 8) | failing test | A malformed TLP contains port 1, and a 121-dword write whose sop arrived three cycles after the trigger is cut off when the containment takes the link down. The specification makes a TLP that its link-down cuts nullified without a record, ahead of the contained-at-sop rule, but the switch logs it as CONTAINED, so QPS_REASON_COUNT5 of bridge 1 reads one higher than the model. Seed 10, outside the suite, fails the same way on port 3. |
+| `random_events` (storage seed 8) | failing test | A malformed TLP contains port 1, and a 121-dword write whose sop arrived three cycles after the trigger is cut off when the containment takes the link down. The specification makes a TLP that its link-down cuts nullified without a record, ahead of the contained-at-sop rule, but the switch logs it as CONTAINED, so QPS_REASON_COUNT5 of bridge 1 reads one higher than the model. Seeds 10 and 19, outside the suite, fail the same way on port 3 and on port 1, where seed 19 ends the TLP with a nullified eop before the link-down. |
 | `trigger_mid_drain` (both) | failing test | A TLP that is being received when a stall trigger contains its port is logged as CONTAINED. When the containment's link-down cuts it, the specification makes it nullified without a record, and when its malformed tail arrives while the port is contained, it must be dropped as MALFORMED. |
 | Two triggers in one cycle on one port | not tested | Distinct triggers of one port cannot be aligned to one cycle from the port models, so `containment_two_ports` contains two ports in the same cycle instead. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
