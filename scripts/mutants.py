@@ -142,35 +142,63 @@ def write_pool(rows, units):
     """Write one makefile that builds and runs the unmutated testbenches, then every mutant."""
     verilate = os.path.join(ROOT, "scripts", "verilate.sh")
     run_flags = "+seed=1 +verilator+seed+1 +verilator+rand+reset+2"
-    text = ["all:"]
+    timed = "TIMEFORMAT='%R %U %S'; { time"
+    text = ["SHELL := /bin/bash", "all:"]
     for unit in units:
         work = os.path.join("base", unit)
+        # Build in the folder of make test, where Verilator skips an unchanged translation
+        binary = f"{ROOT}/build/unit/{unit}/Vqps_tb_{unit}"
         text += [f"all: {work}/run.rc",
                  f"{work}/build.rc:",
                  f"\t+@echo 'mutants: building the {unit} testbench'; mkdir -p {work}; "
-                 f"cd {ROOT} && {verilate} qps_tb_{unit} build/mutants/{work}/obj "
+                 f"cd {ROOT} && {timed} {verilate} qps_tb_{unit} build/unit/{unit} "
                  f"-f dv/unit/{unit}/files.f >build/mutants/{work}/build.log 2>&1; "
-                 f"echo $$? >build/mutants/{work}/build.rc",
+                 f"echo $$? >build/mutants/{work}/build.rc; }} 2>build/mutants/{work}/build.time",
                  f"{work}/run.rc: {work}/build.rc",
-                 f"\t@cd {work} && timeout 900 obj/Vqps_tb_{unit} {run_flags} >run.log 2>&1; "
-                 f"echo $$? >run.rc"]
+                 f"\t@cd {work} && {timed} timeout 900 {binary} {run_flags} >run.log 2>&1; "
+                 f"echo $$? >run.rc; }} 2>run.time"]
     for row in rows:
         unit = row["test"][len("unit_"):]
         work = row["id"]
         # Order the mutant after the unmutated build so that the compiler cache holds its objects
         text += [f"all: {work}/run.rc",
                  f"{work}/build.rc: | base/{unit}/build.rc",
-                 f"\t+@echo 'mutants: building {work}'; cd {work} && {verilate} qps_tb_{unit} obj "
-                 f"-f dv/unit/{unit}/files.f >build.log 2>&1; echo $$? >build.rc",
+                 f"\t+@echo 'mutants: building {work}'; cd {work} && {timed} {verilate} qps_tb_{unit} "
+                 f"obj -f dv/unit/{unit}/files.f >build.log 2>&1; echo $$? >build.rc; }} "
+                 f"2>build.time",
                  f"{work}/run.rc: {work}/build.rc",
                  f"\t@cd {work} && if [ \"$$(cat build.rc)\" = 0 ]; then "
                  f"echo 'mutants: running {work}'; "
-                 f"timeout 900 obj/Vqps_tb_{unit} {run_flags} >run.log 2>&1; echo $$? >run.rc; "
-                 f"else echo build-error >run.rc; fi"]
+                 f"{timed} timeout 900 obj/Vqps_tb_{unit} {run_flags} >run.log 2>&1; "
+                 f"echo $$? >run.rc; }} 2>run.time; else echo build-error >run.rc; fi"]
     pool = os.path.join(ROOT, "build", "mutants", "pool.mk")
     with open(pool, "w") as handle:
         handle.write("\n".join(text) + "\n")
     return pool
+
+
+def cpu_seconds(path):
+    """Return the user and system seconds of a .time file, or None."""
+    fields = (read_text(path) or "").split()
+    if len(fields) < 3:
+        return None
+    return float(fields[1]) + float(fields[2])
+
+
+def report_cpu(root, units, rows):
+    """Print the CPU seconds of the builds and runs, and the slowest mutant builds."""
+    groups = {"unmutated builds": [os.path.join(root, "base", unit, "build.time") for unit in units],
+              "unmutated runs": [os.path.join(root, "base", unit, "run.time") for unit in units],
+              "mutant builds": [os.path.join(root, row["id"], "build.time") for row in rows],
+              "mutant runs": [os.path.join(root, row["id"], "run.time") for row in rows]}
+    for name, paths in groups.items():
+        seconds = [cpu_seconds(path) for path in paths]
+        found = [value for value in seconds if value is not None]
+        print(f"mutants: {name}: {sum(found):.0f} s CPU over {len(found)} of {len(paths)} jobs")
+    builds = [(cpu_seconds(os.path.join(root, row["id"], "build.time")) or 0, row["id"])
+              for row in rows]
+    slowest = ", ".join(f"{name} {value:.0f} s" for value, name in sorted(builds, reverse=True)[:5])
+    print(f"mutants: slowest mutant builds: {slowest}")
 
 
 def read_text(path):
@@ -245,6 +273,8 @@ def run(jobs, only):
     print(f"mutants: {len(units)} unmutated testbenches and {len(planted)} mutants on {jobs} jobs",
           flush=True)
     subprocess.run(["make", "-k", "-j", str(jobs), "-C", root, "-f", pool, "all"])
+
+    report_cpu(root, units, planted)
 
     # Every unmutated testbench must pass, or its rows prove nothing
     broken = {}
