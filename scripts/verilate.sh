@@ -29,4 +29,33 @@ limit_kb=${LARGE_CPP_KB:-4096}
   done
 } >"$dir/large_files.mk"
 echo "verilate: $(grep -c private.OPT_FAST "$dir/large_files.mk" || true) files over ${limit_kb} KB compiled at OPT_SLOW"
-make -C "$dir" -f "V$top.mk" -f large_files.mk "V$top"
+
+# Compile the testbench class files in groups. Each file is small, and its compile spent most of
+# its time loading the precompiled header of the whole model (76 CPU seconds for 30 files, 20 for
+# the same files as one group). A group is rewritten only when its list changes, so that it stays
+# in the compiler cache.
+group_size=${CLASS_GROUP_SIZE:-20}
+overrides=()
+grouped=0
+for speed in FAST SLOW; do
+  kept=()
+  classes=()
+  while read -r name; do
+    if [[ "$name" == *__Vclpkg* ]]; then classes+=("$name"); else kept+=("$name"); fi
+  done < <(awk -v list="VM_CLASSES_$speed" '$1 == list {listed = 1; next}
+    listed && NF == 0 {listed = 0} listed {print $1}' "$dir/V${top}_classes.mk")
+  for ((start = 0; start < ${#classes[@]}; start += group_size)); do
+    group="V${top}__class_group_${speed,,}_$((start / group_size))"
+    printf '#include "%s.cpp"\n' "${classes[@]:start:group_size}" >"$dir/$group.cpp.new"
+    if cmp -s "$dir/$group.cpp.new" "$dir/$group.cpp"; then
+      rm "$dir/$group.cpp.new"
+    else
+      mv "$dir/$group.cpp.new" "$dir/$group.cpp"
+    fi
+    kept+=("$group")
+    grouped=$((grouped + 1))
+  done
+  overrides+=("VM_CLASSES_$speed=${kept[*]}")
+done
+echo "verilate: class files compiled in $grouped groups"
+make -C "$dir" -f "V$top.mk" -f large_files.mk "${overrides[@]}" "V$top"
