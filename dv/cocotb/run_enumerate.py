@@ -13,9 +13,12 @@ from cocotb_tools.check_results import get_results
 ROOT = Path(__file__).resolve().parents[2]
 BUILD_ROOT = ROOT / "build" / "cocotb"
 TOPS = {"storage": "qps_switch_storage", "accel": "qps_switch_accel"}
+# Split the generated C++ as scripts/verilate.sh does, so that no single file takes gcc minutes
+# and a changed module misses the compiler cache only for its own files
 VERILATOR_ARGS = [
     "-j", "2", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
+    "--output-groups", "0", "--output-split-cfuncs", "5000",
 ]
 
 
