@@ -6,11 +6,9 @@ export TMPDIR=/tmp
 export OBJCACHE=${OBJCACHE:-ccache}
 command -v ccache >/dev/null || unset OBJCACHE
 jobs=${JOBS:-$(nproc)}
-build_jobs=${BUILD_JOBS:-3}
+build_jobs=${BUILD_JOBS:-2}
 out=build/coverage
 threshold=90
-vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique
-  --x-initial unique --coverage-line --coverage-user -j "$build_jobs")
 
 for tool in verilator verilator_coverage python3; do
   command -v "$tool" >/dev/null || { echo "coverage: $tool is missing"; exit 1; }
@@ -18,19 +16,14 @@ done
 mkdir -p "$out/dat" "$out/logs"
 rm -f "$out"/dat/*.dat "$out"/logs/*
 
-# Build both tops with coverage
+# Build both tops with coverage, one after the other, with the split output of the test builds
 for build in storage accel; do
-  (
-    echo "coverage: build $build"
-    verilator "${vflags[@]}" -D"QPS_BUILD_${build^^}" -f "rtl/qps_${build}.f" \
-      -f dv/tb/tb.f --top-module qps_tb_top -Mdir "$out/tb_$build" \
-      >"$out/logs/build_$build.log" 2>&1
-    echo $? >"$out/logs/build_$build.rc"
-  ) &
-done
-wait
-for build in storage accel; do
-  if [ "$(cat "$out/logs/build_$build.rc")" -ne 0 ]; then
+  echo "coverage: build $build"
+  MAKEFLAGS=-j$build_jobs scripts/verilate.sh qps_tb_top "$out/tb_$build" --coverage-line \
+    --coverage-user -D"QPS_BUILD_${build^^}" -f "rtl/qps_${build}.f" -f dv/tb/tb.f \
+    >"$out/logs/build_$build.log" 2>&1
+  rc=$?
+  if [ "$rc" -ne 0 ]; then
     echo "coverage: FAILED build of $build (log: $out/logs/build_$build.log)"
     tail -5 "$out/logs/build_$build.log"
     exit 1
