@@ -40,7 +40,7 @@ for build in "${builds[@]}"; do
 done
 
 # Start the long runs first, so that none of them starts last
-slow_runs=" storage_random_events_3 storage_intx_aggregate_1 accel_intx_aggregate_1 storage_intx_behind_credits_1
+slow_runs=" storage_random_events_3 storage_intx_aggregate_1 accel_intx_aggregate_1 storage_intx_behind_credits_1 
   accel_intx_behind_credits_1 storage_credit_wrap_1 accel_credit_wrap_1 storage_config_regs_1 "
 first=()
 rest=()
