@@ -41,6 +41,16 @@ while read -r test_build test seeds; do
   done
 done < <(grep -v '^#' dv/tests.txt | awk 'NF')
 
+# Start the long runs first, as make test does
+slow_runs=" storage_random_events_3 storage_intx_aggregate_1 accel_intx_aggregate_1 storage_intx_behind_credits_1 
+  accel_intx_behind_credits_1 storage_credit_wrap_1 accel_credit_wrap_1 storage_config_regs_1 "
+first=()
+rest=()
+for run in "${runs[@]}"; do
+  if [[ "$slow_runs" == *" ${run%% *} "* ]]; then first+=("$run"); else rest+=("$run"); fi
+done
+runs=("${first[@]}" "${rest[@]}")
+
 # Run each test into its own coverage file
 run_one() {
   local name=$1 build=$2 test=$3 seed=$4 out=build/coverage
