@@ -80,7 +80,8 @@ The following is built and runs at the top level of both builds:
 The test command is `bash .ci/run`. It installs ccache with apt-get and
 cocotb 2.1.0 and cocotbext-pcie 0.2.16 with pip, then runs `make lint`,
 `make elab`, `make formal`, `make test` and `make mutants` in that order, prints the wall
-time and load of each phase (`phase lint: <seconds> s`), and ends with one line
+time, CPU time (user and system) and load of each phase (`phase lint: <seconds> s,
+<seconds> s CPU`) and of the whole run, and ends with one line
 `N passed, M failed` that adds the counts of the test and mutant runners and
 counts a failed lint or elab phase as one failure. The run fails if any phase
 fails. The tools are Verilator 5.052, slang and Yosys with its slang
@@ -108,7 +109,7 @@ runs by wall time, from the `.time` file that each job writes into
 `build/logs`.
 
 `scripts/verilate.sh` holds the Verilator flags that both targets use, so a
-mutant is built exactly like the testbench it is run against. Three build
+mutant is built exactly like the testbench it is run against. Four build
 settings keep the C++ compile short:
 
 - Verilator's grouping of generated files is off (`--output-groups 0`), so
@@ -125,6 +126,14 @@ settings keep the C++ compile short:
   `-O0` and more than 187 at `-O1` (stopped), and the grouped file that
   held it ran for more than 999 at `-Os` before it was stopped. A whole egress unit run takes 14 CPU seconds, so no optimization
   of that code could win back what it costs to compile.
+- Testbench class files are compiled in groups of 20 (`CLASS_GROUP_SIZE`).
+  The storage testbench has 163 of them, and each compile spent most of its
+  time loading the 136 MB precompiled header of the model. One by one they
+  took 318 of the 642 CPU seconds of its C++ compile, and in groups 66. The
+  unit testbenches have no class files.
+
+The cocotb test builds the two switch tops through cocotb's runner, which
+gets the first two settings as build arguments.
 
 C++ objects are cached with ccache in `build/ccache`. A mutant changes one
 RTL line, so only the generated files that hold that logic miss the cache,
@@ -132,75 +141,77 @@ and the rest of its testbench comes from the unmutated build. For row M05
 of the egress unit, four of 27 generated files were compiled again, and the
 rebuild took 43 CPU seconds, of which Verilator took about 33.
 
+`make mutants` builds each unmutated unit testbench in the folder that
+`make test` uses (`build/unit/<unit>`). Verilator skips a translation whose
+sources and options are unchanged, so after `make test` these builds take
+well under a second. Before, they repeated the translation of every unit
+testbench in a folder of their own.
+
 Set `JOBS` to limit the parallelism, for example `JOBS=2 bash .ci/run` on a
 two-core machine. `python3 scripts/mutants.py run --unit route` runs the rows
 of one unit.
 
 ### CI time
 
-One `bash .ci/run` on a clean clone of this tree, with an empty `HOME` and
-an empty compiler cache, took 1,075 s of wall time on the 8-core machine
-(8 jobs) while a synthesis run shared the machine (load average 2 to 9).
-Its phases took the wall times below, and lint, elab and test together
-took 599 s. The run used 117 minutes of CPU (109.5 user, 7.7 system), so
-on a two-core machine it would take about 59 minutes at least, which was
-not measured.
+The figures below come from one `bash .ci/run` on a clean clone of commit
+dee2427, with an empty `HOME` and an empty compiler cache, on two cores of
+the 8-core machine (`taskset -c 6,7 bash .ci/run`, so `nproc` and `JOBS` were
+2). No other work ran on those two cores, while the other six carried a load
+average near 20. The run passed with `146 passed, 0 failed`. CPU time is the
+user and system time of each phase. This tree has not been run on all eight
+cores.
 
-| Phase | Make target | Wall time on 8 cores |
-|---|---|---|
-| Lint | `make lint` | 25 s |
-| Elaboration | `make elab` | 30 s |
-| Formal | `make formal` | 40 s |
-| Tests | `make test` | 544 s |
-| Planted faults | `make mutants` | 426 s |
-
-The build figures below are CPU seconds (user and system) of one cold
-build each, from an empty compiler cache, measured with three jobs on a
-shared machine. They are CPU time rather than wall time because the load
-of the machine varied. CPU time also grows with the load: the ingress
-testbench took 662 CPU seconds (255 in Verilator) at a load average near 18
-and 450 (90 in Verilator) near 5. Most figures were taken at a load of 15 to
-19, so they are high for an idle machine.
-
-| Build | Before | After | Largest file compile, before and after |
+| Phase | Make target | Wall time on 2 cores | CPU time |
 |---|---|---|---|
-| `tb_storage` | 796 | 669 | 483 and 20 |
-| `unit_egress` | more than 1,050 (stopped) | 333 | more than 999 (stopped) and 49 |
-| `unit_ingress` | not measured | 450, of which Verilator about 90 | not measured and 21 |
-| `unit_buffer` | not measured | 128 | not measured and below 20 |
-| `unit_contain` | not measured | 64 | not measured and below 20 |
-| `unit_tlp_gen` | not measured | 60 | not measured and below 20 |
-| `unit_config` | not measured | 48 | not measured and below 20 |
-| `unit_order_queue` | not measured | 39 | not measured and below 20 |
-| `unit_route` | not measured | 26 | not measured and below 20 |
-| Egress row M05 rebuilt from a warm cache | not measured | 43 | not measured and 2 |
-| `tb_accel` | not measured | not measured | |
+| Lint | `make lint` | 26 s | 44 s |
+| Elaboration | `make elab` | 28 s | 47 s |
+| Formal | `make formal` | 28 s | 39 s |
+| Tests | `make test` | 1,485 s | 2,898 s |
+| Planted faults | `make mutants` | 1,255 s | 2,406 s |
+| Whole run | `bash .ci/run` | 2,822 s | 5,433 s |
 
-The Verilator runtime library (about 13 CPU seconds) is compiled once and
-then comes from the cache, as it does in CI, so the `unit_config`,
-`unit_buffer`, `unit_order_queue` and `unit_route` figures leave it out.
+The requirements aim at ten minutes for lint, test and elab and at half an
+hour for the whole run. On two cores these took 1,539 s and 2,822 s, so both
+aims are missed there (see known issues).
 
-Every build of the "After" column was built with the settings above and
-run: storage `smoke` and `credit_wrap` seed 1, with the same results and
-cycle counts as before, and every unit testbench on seed 1, which passed in
-0.3 to 14 CPU seconds. The accelerator testbench has not been built with the
-final settings.
+The same run spent its CPU time as follows.
 
-Simulation time is CPU time of one run on the same machine, measured on the
-storage testbench built before the changes. `credit_wrap` took 36 CPU
-seconds on it and 33 on the new build. Of the 51 storage runs other than
-`random_events` seed 3, most take 1 to 9 CPU seconds. `intx_aggregate`
-(204), `intx_behind_credits` (81), `credit_wrap` (36), `config_regs` (29),
-`register_reset` (27) and `random_events` seed 2 (21) are the long ones, and the 51 runs take 532 CPU
-seconds together. The storage `random_events` run on seed 3 runs into its
-cycle watchdog at cycle 4,000,000 after 485 CPU seconds (638 s of wall time
-here, and about ten minutes in an earlier `make test`).
+| Part | Make target | CPU time |
+|---|---|---|
+| 30 mutant builds | `make mutants` | 2,168 s, of which the 7 ingress rows took 1,482 s |
+| 8 unit testbench builds | `make test` | 1,348 s, of which ingress 500 s and egress 486 s |
+| `tb_storage` and `tb_accel` builds | `make test` | 365 s and 261 s |
+| cocotb builds and runs of both tops | `make test` | 404 s |
+| 104 top-level runs and 24 unit runs | `make test` | 517 s |
+| 30 mutant runs and 7 unmutated runs | `make mutants` | 236 s |
+| Lint, elab and formal | `make lint`, `make elab`, `make formal` | 130 s |
 
-Before these settings, `make test` took 1,591 s and `make mutants` 2,148 s
-on the same machine from an empty compiler cache, and the storage
-`random_events` run on seed 3 stalled until its cycle watchdog, because the
-test waited without bound for a contained port to send. That wait is now
-bounded, and the run ends normally.
+The ingress testbench is the largest single cost. Each of its planted faults
+repeats the Verilator translation of the testbench, which took 107 to 197
+CPU seconds per row, because its 0.9 MB of source becomes 75 MB of C++ in 54
+files. The largest of these files hold the test sequence, in which Verilator
+expands each call of `make_tlp` in line. Row M11 also changes most of those
+files, and its build took 482 s.
+
+Four changes to the build flow cut the CPU time without dropping a check.
+Their effect was measured per build, as below, because the machine load
+changes CPU figures by up to a third. Lint, elab and formal, which did not
+change, took 50, 57 and 57 s of CPU time at commit c0bb01a on six shared
+cores and 44, 47 and 39 s in the two-core run. The run of commit c0bb01a
+ended during `make test`, so the test and planted-fault phases have no
+figure from before the changes.
+
+| Item | Before | After | How it was measured |
+|---|---|---|---|
+| Class files of the storage testbench | 318 s | 66 s | one cold build of `tb_storage`, then the grouped class files in the same folder and cache |
+| Cold build of `tb_storage` | 681 s | 365 s | the cold build above on a loaded machine, and the two-core run |
+| cocotb build and run, accelerator top | 386 s | 175 s | `make test` at commit c0bb01a, and the two-core run |
+| Unmutated unit builds in `make mutants` | about 215 s, estimated | 1 s | the Verilator translations of the 8 unit testbenches took 193 s in the two-core run, and a repeated build of the config unit from a warm cache took 8 s, of which Verilator took 5 |
+
+The grouped class files run the same tests with the same results (storage
+`smoke` seed 1 and the two-core run). The cocotb builds now use the split
+output of the testbench builds, where Verilator had joined each top into two
+files compiled at `-Os`.
 
 ## Measured results
 
@@ -213,14 +224,14 @@ bounded, and the run ends normally.
 | Last completion owed after a stall trigger | at most 256 cycles | 43 cycles (test `stall_trigger`, both builds) | `make test` |
 | Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 10 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds) | `make test` |
 | Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 61 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds) | `make test` |
-| Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues), in the `bash .ci/run` above | `make mutants` |
+| Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues), in the two-core `bash .ci/run` above | `make mutants` |
 | Formal proofs of the order queue (FIFOs of 2) and one buffer bank (8 rows) | every property proved or bounded as documented | 4 proofs complete, the order queue with all three classes bounded at 8 cycles, in 38 s | `make formal` |
 | Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build -5.7 ps (3 endpoints failing), accelerator build 67.8 ps; measured before the last change to `qps_egress.sv`, which splits one combinational block in two and leaves the logic as it was | `make synth` |
 | Slack of the loops named by the design review | at least 0 | scheduler 318.4 ps, bank allocation 359.5 ps, free bitmap 175.0 ps (storage); 328.5, 336.0 and 192.7 ps (accelerator) | `make synth` |
 | Cells and macros after synthesis | none given | storage 860,748 cells, 166,861 um2, 60 macros; accelerator 588,228 cells, 129,232 um2, 50 macros | `make synth` |
 | Flip-flop bits outside the macros | none given | storage 119,261, accelerator 80,450 | `make synth` |
 | Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains | `make synth` |
-| `bash .ci/run`, 8 cores, empty compiler cache | 30 minutes for the whole run, 10 for lint, test and elab | 1,075 s for the whole run, 599 s for lint, elab and test | `bash .ci/run` |
+| `bash .ci/run`, 2 cores, empty compiler cache, commit dee2427 | 30 minutes for the whole run, 10 for lint, test and elab | 2,822 s for the whole run, 1,539 s for lint, elab and test | `bash .ci/run` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
 | Murphi live-context model | under 5 minutes | 1,018,846 states in 131 s | `make model` |
 
@@ -250,6 +261,6 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
 | Timing closure, storage build | target missed | `make synth` on this RTL misses 575 MHz at the slow corner by 5.7 ps on 3 endpoints of the storage build, all on the path from the header store's slow-path cursor (`u_store.slow_cur`) to the data credit allocation (`u_credit.data_alloc`) of an x4 ingress, 26 cells deep. The accelerator build meets it with 67.8 ps. The RTL before the ingress self-close and the bank read claim met it in both builds (storage 5.0 ps, accelerator 38.2 ps). The path needs one more register stage. Timing is after synthesis only, with no placement, clock tree or routing, and `make pnr` has not been run. |
 | Reset of egress data registers | partial | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs. The egress fetch stage still resets its context records, its line-read pipeline and the fields of its release, answer and record outputs. |
-| CI time on two cores | not measured | `bash .ci/run` took 1,075 s on 8 cores (lint, elab and test 599 s). It used 117 minutes of CPU, so on a two-core machine it would take about an hour, over the thirty minutes of the whole run and the ten of lint, test and elab. |
+| CI time on two cores | target missed | On two cores `bash .ci/run` took 2,822 s for the whole run and 1,539 s for lint, elab and test, against 30 and 10 minutes. It used 5,433 CPU seconds. The largest costs are the 30 mutant builds (2,168 s, of which the 7 ingress rows took 1,482 s because each repeats a Verilator translation of the ingress testbench of 107 to 197 s) and the unit testbench builds of ingress (500 s) and egress (486 s). |
 | Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The top-level model decides forward or answer from the link state when a TLP is received and does not yet accept both outcomes near a link-up, as the specification allows. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof. A reader's wait for a bank is not bounded by a proof either, because x4 readers give way to the x8 reader and reads of eligible banks give way in the cycle after a writer waited. |
