@@ -16,10 +16,11 @@ done
 mkdir -p "$out/dat" "$out/logs"
 rm -f "$out"/dat/*.dat "$out"/logs/*
 
-# Build both tops with coverage, one after the other, with the split output of the test builds
+# Build both tops with coverage, one after the other, with the split output of the test builds. Their
+# own main writes the coverage file of a run that fails a check, where Verilator's main aborts.
 for build in storage accel; do
   echo "coverage: build $build"
-  MAKEFLAGS=-j$build_jobs scripts/verilate.sh qps_tb_top "$out/tb_$build" --coverage-line \
+  MAKEFLAGS=-j$build_jobs VERILATE_MAIN=scripts/coverage_main.cpp scripts/verilate.sh qps_tb_top "$out/tb_$build" --coverage-line \
     --coverage-user -D"QPS_BUILD_${build^^}" -f "rtl/qps_${build}.f" -f dv/tb/tb.f \
     >"$out/logs/build_$build.log" 2>&1
   rc=$?

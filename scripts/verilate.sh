@@ -11,7 +11,9 @@ mkdir -p "$dir"
 # own, because a group defeats the job server and makes one changed line miss the compiler cache
 # for the whole group. Long functions are split because gcc at -Os needs minutes for one of 10,000
 # lines and seconds for the same code in pieces.
-verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+main=(--main)
+[ -n "${VERILATE_MAIN:-}" ] && main=("$VERILATE_MAIN")
+verilator --cc --exe "${main[@]}" --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
   --x-assign unique --x-initial unique -j 2 --output-groups 0 --output-split-cfuncs 5000 "$@" \
   --top-module "$top" -Mdir "$dir"
 
