@@ -147,6 +147,13 @@ sources and options are unchanged, so after `make test` these builds take
 well under a second. Before, they repeated the translation of every unit
 testbench in a folder of their own.
 
+`make coverage` builds both tops with `scripts/verilate.sh`, the coverage
+flags and a main of its own (`scripts/coverage_main.cpp`). It ends a run at a
+failed check as `$finish` would, so that a failing run still writes its
+coverage file, and exits with status 1. Lines and branches are those that
+carry a Verilator coverage point. The target prints its figures per unit and
+writes the unhit lines to `build/coverage/uncovered.txt`.
+
 Set `JOBS` to limit the parallelism, for example `JOBS=2 bash .ci/run` on a
 two-core machine. `python3 scripts/mutants.py run --unit route` runs the rows
 of one unit.
@@ -231,6 +238,7 @@ files compiled at `-Os`.
 | Cells and macros after synthesis | none given | storage 860,748 cells, 166,861 um2, 60 macros; accelerator 588,228 cells, 129,232 um2, 50 macros | `make synth` |
 | Flip-flop bits outside the macros | none given | storage 119,261, accelerator 80,450 | `make synth` |
 | Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains | `make synth` |
+| Line and branch coverage of the top-level tests of both builds, no exclusions | 90 percent of lines and of branches, and the test plan's cover points | 95.1 percent of lines (2,820 of 2,966), 91.3 percent of branches (3,613 of 3,956), no cover points | `make coverage` |
 | `bash .ci/run`, 2 cores, empty compiler cache, commit dee2427 | 30 minutes for the whole run, 10 for lint, test and elab | 2,822 s for the whole run, 1,539 s for lint, elab and test | `bash .ci/run` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
 | Murphi live-context model | under 5 minutes | 1,018,846 states in 131 s | `make model` |
@@ -257,7 +265,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Interrupts and configuration writes | weakness | The model applies a configuration write to the interrupt state from the cycle its request is received, and clears a port's INTx wires from its Link Disable or Secondary Bus Reset write on. A link event between such a write and its completion, or a wire of a port that loses its devices' INTx at Link Disable and gains its bridge's own INTA from the link change, can legally give messages the model does not accept, so `intx_aggregate` keeps those cases apart. The specification does not say whether Link Disable clears the wires when the write takes effect or when the link goes down. |
 | Ordering cover point | gap | No configuration-write completion of the switch passing posted TLPs was seen in the random tests. |
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
-| `make coverage` | target not measured | The coverage builds and runs have not completed, so no line or branch figure exists, and the target is not in CI. A probe with `smoke` alone (storage, seed 1) gave 85.9 percent of lines and 75.2 percent of branches. The testbench and RTL contain no SystemVerilog cover points, so that part of the target is missed. |
+| `make coverage` | target missed, not in CI | The testbench and RTL contain no SystemVerilog cover points, so the cover-point part of the target is missed and `make coverage` ends with a failure, although lines and branches are above 90 percent (see measured results). The figures count the 16 known failing runs, which end at their failed check and still write their coverage. From an empty compiler cache each of the two coverage builds took 440 to 520 CPU seconds, and the runs took 1,112 CPU seconds (17 minutes with two jobs on a loaded machine). The target is not in CI. |
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
 | Timing closure, storage build | target missed | `make synth` on this RTL misses 575 MHz at the slow corner by 5.7 ps on 3 endpoints of the storage build, all on the path from the header store's slow-path cursor (`u_store.slow_cur`) to the data credit allocation (`u_credit.data_alloc`) of an x4 ingress, 26 cells deep. The accelerator build meets it with 67.8 ps. The RTL before the ingress self-close and the bank read claim met it in both builds (storage 5.0 ps, accelerator 38.2 ps). The path needs one more register stage. Timing is after synthesis only, with no placement, clock tree or routing, and `make pnr` has not been run. |
 | Reset of egress data registers | partial | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs. The egress fetch stage still resets its context records, its line-read pipeline and the fields of its release, answer and record outputs. |
