@@ -165,8 +165,12 @@ dee2427, with an empty `HOME` and an empty compiler cache, on two cores of
 the 8-core machine (`taskset -c 6,7 bash .ci/run`, so `nproc` and `JOBS` were
 2). No other work ran on those two cores, while the other six carried a load
 average near 20. The run passed with `146 passed, 0 failed`. CPU time is the
-user and system time of each phase. This tree has not been run on all eight
-cores.
+user and system time of each phase. The printed CPU sums of that commit were
+empty because of a fault in `.ci/run`, so the CPU times below were read from
+the `build/ci_<phase>.cpu` files that it writes. Later commits fix that sum,
+start one more run early and let the coverage builds bring their own main,
+and have not been through a whole `bash .ci/run`. This tree has not been run
+on all eight cores.
 
 | Phase | Make target | Wall time on 2 cores | CPU time |
 |---|---|---|---|
