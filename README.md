@@ -174,7 +174,7 @@ on all eight cores.
 
 | Phase | Make target | Wall time on 2 cores | CPU time |
 |---|---|---|---|
-| Lint | `make lint` | 26 s | 44 s |
+| Lint | `make lint` | 26 s | 43 s |
 | Elaboration | `make elab` | 28 s | 47 s |
 | Formal | `make formal` | 28 s | 39 s |
 | Tests | `make test` | 1,485 s | 2,898 s |
@@ -195,7 +195,7 @@ The same run spent its CPU time as follows.
 | cocotb builds and runs of both tops | `make test` | 404 s |
 | 104 top-level runs and 24 unit runs | `make test` | 517 s |
 | 30 mutant runs and 7 unmutated runs | `make mutants` | 236 s |
-| Lint, elab and formal | `make lint`, `make elab`, `make formal` | 130 s |
+| Lint, elab and formal | `make lint`, `make elab`, `make formal` | 129 s |
 
 The ingress testbench is the largest single cost. Each of its planted faults
 repeats the Verilator translation of the testbench, which took 107 to 197
@@ -208,7 +208,7 @@ Four changes to the build flow cut the CPU time without dropping a check.
 Their effect was measured per build, as below, because the machine load
 changes CPU figures by up to a third. Lint, elab and formal, which did not
 change, took 50, 57 and 57 s of CPU time at commit c0bb01a on six shared
-cores and 44, 47 and 39 s in the two-core run. The run of commit c0bb01a
+cores and 43, 47 and 39 s in the two-core run. The run of commit c0bb01a
 ended during `make test`, so the test and planted-fault phases have no
 figure from before the changes.
 
