@@ -204,13 +204,13 @@ files. The largest of these files hold the test sequence, in which Verilator
 expands each call of `make_tlp` in line. Row M11 also changes most of those
 files, and its build took 482 s.
 
-Four changes to the build flow cut the CPU time without dropping a check.
+Three changes to the build flow cut the CPU time without dropping a check.
 Their effect was measured per build, as below, because the machine load
 changes CPU figures by up to a third. Lint, elab and formal, which did not
 change, took 50, 57 and 57 s of CPU time at commit c0bb01a on six shared
 cores and 43, 47 and 39 s in the two-core run. The run of commit c0bb01a
-ended during `make test`, so the test and planted-fault phases have no
-figure from before the changes.
+ended during `make test`, for a reason that was not found, so the test and
+planted-fault phases have no figure from before the changes.
 
 | Item | Before | After | How it was measured |
 |---|---|---|---|
@@ -219,8 +219,8 @@ figure from before the changes.
 | cocotb build and run, accelerator top | 386 s | 175 s | `make test` at commit c0bb01a, and the two-core run |
 | Unmutated unit builds in `make mutants` | about 215 s, estimated | 1 s | the Verilator translations of the 8 unit testbenches took 193 s in the two-core run, and a repeated build of the config unit from a warm cache took 8 s, of which Verilator took 5 |
 
-The grouped class files run the same tests with the same results (storage
-`smoke` seed 1 and the two-core run). The cocotb builds now use the split
+With grouped class files, storage `smoke` seed 1 passed, and the two-core
+run passed every test not listed as failing. The cocotb builds now use the split
 output of the testbench builds, where Verilator had joined each top into two
 files compiled at `-Os`.
 
