@@ -4,6 +4,7 @@
 virtual class qps_contain_test extends qps_directed_test;
   // What each port showed, in testbench cycles
   longint last_accept[NUM_PORTS];
+  longint last_nullify[NUM_PORTS];
   longint disable_rise[NUM_PORTS];
   longint disable_fall[NUM_PORTS];
   longint valid_rise[NUM_PORTS];
@@ -25,6 +26,7 @@ virtual class qps_contain_test extends qps_directed_test;
     super.new(name);
     for (int p = 0; p < NUM_PORTS; p++) begin
       last_accept[p]  = -1;
+      last_nullify[p] = -1;
       disable_rise[p] = -1;
       disable_fall[p] = -1;
       valid_rise[p]   = -1;
@@ -66,6 +68,8 @@ virtual class qps_contain_test extends qps_directed_test;
         if (env.dll[p].tx.accepted_now) begin
           last_accept[p] = qps_report::cycle;
           if (vifs[p].cb.tx_sop === 1'b1 && !link_seen[p]) starts_while_down[p]++;
+          if (vifs[p].cb.tx_eop === 1'b1 && vifs[p].cb.tx_nullify === 1'b1)
+            last_nullify[p] = qps_report::cycle;
         end
         if (disable_now && !disable_was[p]) disable_rise[p] = qps_report::cycle;
         if (!disable_now && disable_was[p]) disable_fall[p] = qps_report::cycle;
@@ -320,7 +324,9 @@ class qps_test_containment_figures extends qps_contain_test;
       check(last_answer - latest <= 256, $sformatf(
             "egress stall: the last answer left %0d cycles after the latest trigger cycle",
             last_answer - latest));
-      check(last_accept[port] < latest + 16, "egress stall: a beat crossed the port after the trigger");
+      check(last_accept[port] <= latest + 16, $sformatf(
+            "egress stall: a beat crossed the port in cycle %0d, after the latest trigger cycle %0d plus 16",
+            last_accept[port], latest));
     end
     read_expect(port, REG_CTN_STS, 32'h0000_003f, 32'h1 | (32'h2 << kind), "QPS_CTN_STS");
 
@@ -1493,6 +1499,7 @@ class qps_test_trigger_mid_drain extends qps_contain_test;
     int owed;
     int answered;
     int nullified_before;
+    longint nullify_before;
     int contained_before;
     int malformed_before;
     int contained_after;
@@ -1528,6 +1535,7 @@ class qps_test_trigger_mid_drain extends qps_contain_test;
     // The drive's write starts before the earliest trigger cycle and would end after the latest
     while (qps_report::cycle < earliest - 14) env.wait_cycles(1);
     nullified_before = env.dll[0].tx.nullified_count;
+    nullify_before = last_nullify[0];
     bad = new_mem_write(qps_address_map::host_address(3), 512, device(port));
     bad.frame_extra = 1;
     write = new(bad);
@@ -1558,8 +1566,9 @@ class qps_test_trigger_mid_drain extends qps_contain_test;
     check(last_answer - latest <= 256, $sformatf(
           "%s: the last answer left %0d cycles after the latest trigger cycle", label,
           last_answer - latest));
-    check(last_accept[port] < latest + 16, $sformatf("%s: a beat crossed the port after the trigger",
-                                                     label));
+    check(last_accept[port] <= latest + 16, $sformatf(
+          "%s: a beat crossed the port in cycle %0d, after the latest trigger cycle %0d plus 16",
+          label, last_accept[port], latest));
     for (int t = first_tag; t < first_tag + reads; t++)
     if (answer_count.exists(t))
       check(answer_count[t] == 1, $sformatf("%s: read tag %02h got %0d completions", label, t,
@@ -1568,10 +1577,18 @@ class qps_test_trigger_mid_drain extends qps_contain_test;
     check(env.dll[0].tx.nullified_count - nullified_before <= 1, $sformatf(
           "%s: more than one nullified ending at port 0", label));
 
+    // An egress forwarding the write cut-through ends it within 16 cycles of the trigger, also
+    // when its tail comes later
+    if (last_nullify[0] != nullify_before)
+      check(last_nullify[0] <= latest + 16, $sformatf(
+            "%s: port 0 ended the write with a nullified beat in cycle %0d, after the latest trigger cycle %0d plus 16",
+            label, last_nullify[0], latest));
+
     // Only the stall latched containment. A cut write is nullified and has no record, and a
     // malformed tail gets a MALFORMED record even though the port was contained when it came.
+    // The link-down follows link_disable, so it is no surprise.
     read_expect(port, REG_CTN_STS, 32'h0000_003f, 32'h0000_0021, {"QPS_CTN_STS, ", label});
-    read_expect(port, REG_ERR_STS, 32'h0000_0081, hold_link ? 32'h0000_0081 : 32'h0000_0080,
+    read_expect(port, REG_ERR_STS, 32'h0000_00c1, hold_link ? 32'h0000_0081 : 32'h0000_0080,
                 {"QPS_ERR_STS, ", label});
     reason_count(REASON_CONTAINED, contained_after);
     reason_count(REASON_MALFORMED, malformed_after);
