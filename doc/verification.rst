@@ -62,6 +62,21 @@ scoreboard matches every transmitted TLP byte for byte against the
 predictions, checks the ordering rules on every path, and reads the
 per-reason record counters of each bridge at the end of each test.
 
+Ordering cover points
+---------------------
+
+The scoreboard counts every pass that the ordering rules permit, by kind, and
+the random tests print the counts. A completion of a local configuration
+write counts as passing posted TLPs when it leaves on the upstream port while
+an error message, INTx message or MSI write of the switch is still waiting,
+and that TLP was expected at least 256 cycles before the write arrived, so it
+was certainly built first. The random tests did not hit this point.
+``config_write_passes_posted`` therefore lets a drive take the host's only
+posted header credit, which the host keeps, makes every downstream bridge
+build ERR_NONFATAL with an unsupported write, and writes a bridge register.
+The test fails unless the write's completion leaves before the messages and
+the point is counted.
+
 Planted faults
 --------------
 

@@ -1199,6 +1199,102 @@ class qps_test_posted_pass_np_stall extends qps_contain_test;
   endtask
 endclass
 
+// A configuration write completion passes the switch's own error messages held by posted credits
+class qps_test_config_write_passes_posted extends qps_contain_test;
+  int messages_up;
+  int messages_at_completion;
+  int host_writes;
+  bit [7:0] write_tag;
+  longint completion_cycle;
+
+  function new();
+    super.new("config_write_passes_posted");
+    completion_cycle = -1;
+  endfunction
+
+  // The host advertises one posted header credit
+  virtual function void prepare();
+    env.dll[0].tx.init_h[CLASS_P] = 1;
+    env.dll[0].tx.init_d[CLASS_P] = 64;
+  endfunction
+
+  virtual function void on_delivered(int at, qps_tlp tlp);
+    super.on_delivered(at, tlp);
+    if (at != 0) return;
+    if (tlp.is_msg() && tlp.msg_code inside {MSG_ERR_COR, MSG_ERR_NONFATAL, MSG_ERR_FATAL})
+      messages_up++;
+    if (tlp.is_mem_write() && tlp.requester_id == device(1)) host_writes++;
+    if (tlp.is_cpl() && tlp.requester_id == local_requester && tlp.tag == write_tag &&
+        completion_cycle < 0) begin
+      completion_cycle = qps_report::cycle;
+      messages_at_completion = messages_up;
+    end
+  endfunction
+
+  virtual task body();
+    qps_tlp write;
+    int waited = 0;
+    configure();
+
+    // Enable every error message of the downstream bridges
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      bit [31:0] control;
+      read_bridge(p, pcie_cap[p] + 8, control);
+      control[3:0] = 4'hf;
+      write_bridge(p, pcie_cap[p] + 8, control, 4'b0011);
+    end
+
+    // A drive's write takes the host's only posted header credit, which the host keeps
+    note("a write from port 1 takes the host's only posted header credit");
+    env.dll[0].tx.hold_class[CLASS_P] = 1'b1;
+    void'(send(1, new_mem_write(qps_address_map::host_address(1), 64, device(1))));
+    while (host_writes == 0 && waited < 2000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    check(host_writes == 1, "the write from port 1 did not reach the host");
+
+    // Writes of each drive into its own window are unsupported, so every bridge builds ERR_NONFATAL
+    note($sformatf("%0d unsupported writes, one per drive, give error messages that wait for credits",
+                   NUM_DOWN));
+    for (int p = 1; p < NUM_PORTS; p++)
+      void'(send(p, new_mem_write(address_in(p, 1'b0, 'h100), 64, device(p))));
+    env.wait_cycles(300);
+    check(messages_up == 0, $sformatf("%0d error messages left without posted credits",
+                                      messages_up));
+
+    // The write's completion leaves while the messages still wait
+    note("configuration write to bridge 1 while the messages wait");
+    write_tag = local_tag;
+    write = local_cfg(1'b1, 1'b1, downstream_bridge(1), 12'h03c, 4'b0001, 32'h0000_005a);
+    void'(send(0, write));
+    waited = 0;
+    while (completion_cycle < 0 && waited < 2000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    note($sformatf("completion %s, %0d error messages delivered before it",
+                   (completion_cycle >= 0) ? $sformatf("left in cycle %0d", completion_cycle) :
+                   "did not leave", messages_at_completion));
+    check(completion_cycle >= 0, "the configuration write completion did not pass the waiting messages");
+    check(completion_cycle < 0 || messages_at_completion == 0, $sformatf(
+          "%0d error messages left before the completion", messages_at_completion));
+    check(env.sb.pass_count[PASS_CONFIG_WRITE_CPL] > 0,
+          "cover point of a configuration write completion passing posted TLPs not hit");
+
+    // Return the posted credits, and the messages follow
+    env.dll[0].tx.hold_class[CLASS_P] = 1'b0;
+    settle();
+    check(messages_up == NUM_DOWN, $sformatf("%0d of %0d error messages delivered", messages_up,
+                                             NUM_DOWN));
+    read_expect(1, 12'h03c, 32'h0000_00ff, 32'h0000_005a, "Interrupt Line");
+  endtask
+
+  virtual task end_checks();
+    env.sb.report_passes(name);
+  endtask
+endclass
+
 // A peer completion returns toward a requester port contained meanwhile
 class qps_test_peer_completion_contained extends qps_contain_test;
   int cpl_at_requester;
@@ -1691,6 +1787,10 @@ class qps_contain_registry;
       end
       "reopen_before_link_up": begin
         qps_test_reopen_before_link_up selected = new();
+        return selected;
+      end
+      "config_write_passes_posted": begin
+        qps_test_config_write_passes_posted selected = new();
         return selected;
       end
       default: return null;

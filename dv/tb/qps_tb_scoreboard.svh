@@ -305,6 +305,22 @@ class qps_scoreboard;
     end
   endfunction
 
+  // A completion of a local configuration write may pass the switch's own posted TLPs. It is
+  // counted only past messages expected 256 cycles before the write arrived, which were built.
+  function void count_config_write_pass(qps_expect answer);
+    if (answer.kind != CLASS_CPL || !answer.barrier_free || answer.ingress == null) return;
+    foreach (pending[i]) begin
+      qps_expect message = pending[i];
+      if (message.met || message.source != SOURCE_SWITCH || message.kind != CLASS_P) continue;
+      if (message.ingress != null || message.cycle + 256 >= answer.cycle) continue;
+      foreach (message.alts[a])
+      if (message.alts[a].kind == OUT_ANSWER && message.alts[a].port == 0) begin
+        pass_count[PASS_CONFIG_WRITE_CPL]++;
+        return;
+      end
+    end
+  endfunction
+
   function string describe(longint seq);
     foreach (done[i])
     if (done[i].seq == seq)
@@ -353,7 +369,10 @@ class qps_scoreboard;
           record_ordering(item, port);
           count_passes(item, port);
         end
-        if (alt.kind == OUT_ANSWER && port == 0) check_answer_order(item);
+        if (alt.kind == OUT_ANSWER && port == 0) begin
+          check_answer_order(item);
+          count_config_write_pass(item);
+        end
         // A TLP that could go to several ports was passed only by TLPs of the port it took
         foreach (item.passed_by[p])
         if (item.passed_at[p] == port) begin

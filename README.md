@@ -244,7 +244,6 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Log FIFO after a port closes | weakness | The switch writes the PORT_CLOSED records of a closing port in an order the specification leaves open, so the model stops comparing a log's FIFO registers once two different records may have landed in either order. The record counters are still compared. |
 | Configuration write under traffic | weakness | The model accepts either value for a TLP received between a configuration write and its completion only when both values forward it, so `bus_reprogram` moves windows and bus ranges only between ports, and `random_events` reprograms them only once traffic has settled. |
 | Interrupts and configuration writes | weakness | The model applies a configuration write to the interrupt state from the cycle its request is received, and clears a port's INTx wires from its Link Disable or Secondary Bus Reset write on. A link event between such a write and its completion, or a wire of a port that loses its devices' INTx at Link Disable and gains its bridge's own INTA from the link change, can legally give messages the model does not accept, so `intx_aggregate` keeps those cases apart. The specification does not say whether Link Disable clears the wires when the write takes effect or when the link goes down. |
-| Ordering cover point | gap | No configuration-write completion of the switch passing posted TLPs was seen in the random tests. |
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | `make coverage` | target not measured | The coverage builds and runs have not completed, so no line or branch figure exists, and the target is not in CI. A probe with `smoke` alone (storage, seed 1) gave 85.9 percent of lines and 75.2 percent of branches. The testbench and RTL contain no SystemVerilog cover points, so that part of the target is missed. |
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
