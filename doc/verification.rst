@@ -62,6 +62,57 @@ scoreboard matches every transmitted TLP byte for byte against the
 predictions, checks the ordering rules on every path, and reads the
 per-reason record counters of each bridge at the end of each test.
 
+Containment tests
+-----------------
+
+The containment tests count cycles at the switch's sampling edge, so the
+trigger cycle T of a malformed TLP or a surprise link-down is the edge at
+which the switch first sees the eop beat or the low link_up. A bound is met
+when the last transmit beat of the port is accepted by T + 16 and the last
+completion owed for a waiting request is accepted by T + 256. A stall trigger
+is known only within its window, which runs from the timeout counted from the
+later of the last accepted beat and the sop of the oldest waiting request to
+32 cycles after it, so its bounds are checked from the last cycle of the
+window.
+
+``two_triggers_one_cycle`` places a second trigger of port 1 at every cycle
+of that window. In each round two reads of the root complex reach the drive,
+two more wait for non-posted credits, and the stall timer runs out with a
+timeout of 200 cycles. The other trigger is placed so that the switch sees it
+at one offset, from 4 cycles before the window to 4 cycles after it. The
+first sweep uses the malformed eop of a write that started before the window,
+with the drive's link held up long enough for the eop to arrive. The second
+sweep uses a surprise link-down. After each round the test clears the error
+status, releases the port and waits for a new link, so every round starts
+from an open port. Each round must show the following:
+
+* CONTAINED set, and TRIGGER holding the other trigger alone, the stall alone
+  or both. Before the window it must be the other trigger alone, and after it
+  the stall alone.
+* The STALL error kind exactly when TRIGGER has the stall bit, because the
+  stall timer stops when the port closes.
+* For the malformed write, the MALFORMED error kind and one MALFORMED record,
+  whichever trigger came first, because the malformed check comes before the
+  containment check of an open TLP. SURPRISE_DOWN when the surprise bit is set.
+* No CONTAINED record, both waiting reads answered exactly once within the
+  bound, and any nullified ending of the write at port 0 by T + 16.
+
+Across each sweep, ordered by offset, TRIGGER must go from the other trigger
+alone through both bits to the stall alone, and at least one offset must set
+both bits. This relies on the stall timer running out at the same offset in
+every round, which holds when the switch handles the same stimulus from an
+open, idle port in the same way. The specification itself only bounds the
+stall cycle to the window. The reference model cannot tell which trigger came
+first, so during a round it leaves the TRIGGER field and the STALL bit of
+QPS_ERR_STS to the test and compares every other register, record and TLP as
+usual.
+
+You can run one sweep or a narrower range of offsets with ``+sweep=malformed``
+or ``+sweep=surprise``, ``+sweep_from=N`` and ``+sweep_to=N``. The test stops
+sweeping after a round that leaves a TLP that the model expects undelivered,
+such as a register read that disagreed with the model, because every later
+settle would then wait for its full limit.
+
 Ordering cover points
 ---------------------
 

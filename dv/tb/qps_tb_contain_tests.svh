@@ -1716,6 +1716,295 @@ class qps_test_trigger_mid_drain extends qps_contain_test;
   endtask
 endclass
 
+// A malformed eop, then a surprise link-down, swept cycle by cycle across the stall trigger window
+class qps_test_two_triggers_one_cycle extends qps_contain_test;
+  localparam int READS = 4;
+  localparam int TIMEOUT = 200;
+  localparam int MARGIN = 4;
+  int port;
+  int host_writes;
+
+  // Per round: the other trigger's cycle relative to the earliest stall cycle, and TRIGGER
+  int offsets[$];
+  bit [4:0] triggers[$];
+
+  function new();
+    super.new("two_triggers_one_cycle");
+    port = 1;
+    cycle_limit = 4_000_000;
+  endfunction
+
+  // The drive stops returning NP credits on request and leaves its reads unanswered
+  virtual function void prepare();
+    env.dll[port].tx.init_h[CLASS_NP] = 2;
+    env.dll[port].tx.init_d[CLASS_NP] = 2;
+    env.endpoint[port].auto_complete = 1'b0;
+    env.dll[port].nullify_on_failure_percent = 0;
+  endfunction
+
+  virtual function void on_delivered(int at, qps_tlp tlp);
+    super.on_delivered(at, tlp);
+    if (at == 0 && tlp.is_mem_write() && tlp.requester_id == device(port)) host_writes++;
+  endfunction
+
+  task reason_count(int reason, output int count);
+    bit [31:0] value;
+    read_bridge(port, REG_REASON_COUNT0 + 4 * reason, value);
+    count = int'(value);
+  endtask
+
+  function string trigger_name(int which);
+    return (which == TRIGGER_MALFORMED) ? "malformed eop" : "surprise link-down";
+  endfunction
+
+  // One round: the stall timer runs out while the other trigger is placed so that the switch
+  // sees it in cycle earliest + offset. Cycles are those of the switch's sampling edge.
+  task round(int other, int offset, int first_tag);
+    qps_rx_item reads[READS];
+    qps_rx_item write;
+    qps_tlp bad;
+    int forwarded_before = reads_forwarded[port];
+    int nullified_before = env.dll[0].tx.nullified_count;
+    longint nullify_before = last_nullify[0];
+    int writes_before = host_writes;
+    int waited = 0;
+    longint start;
+    longint earliest;
+    longint latest;
+    longint seen;
+    longint bound;
+    longint last_answer;
+    int owed;
+    int answered;
+    int malformed_before;
+    int contained_before;
+    int malformed_after;
+    int contained_after;
+    bit [31:0] status;
+    bit [31:0] errors;
+    bit [4:0] bits;
+    bit [4:0] other_only = 5'(1 << other);
+    bit [4:0] stall_only = 5'(1 << TRIGGER_STALL);
+    string label = $sformatf("%s at offset %0d", trigger_name(other), offset);
+
+    // Forget the answers of the tags this round reuses
+    for (int t = first_tag; t < first_tag + READS; t++) begin
+      forwarded_cycle.delete(t);
+      answer_cycle.delete(t);
+      answer_status.delete(t);
+      answer_count.delete(t);
+    end
+    reason_count(REASON_MALFORMED, malformed_before);
+    reason_count(REASON_CONTAINED, contained_before);
+    env.dll[port].down_delay = (other == TRIGGER_MALFORMED) ? 120 : 0;
+
+    // Start the stall timer with two reads at the drive and two waiting in the switch
+    env.dll[port].tx.hold_class[CLASS_NP] = 1'b1;
+    for (int i = 0; i < READS; i++)
+      reads[i] = send(0, new_mem_read(address_in(port, 1'b1, 64 * i), 64, root(),
+                                      8'(first_tag + i)));
+    env.wait_sent(reads[READS-1]);
+    while (reads_forwarded[port] - forwarded_before < 2 && waited < 2000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    env.wait_cycles(20);
+    start = (last_accept[port] > reads[2].start_cycle + 1) ? last_accept[port] :
+        reads[2].start_cycle + 1;
+    earliest = start + TIMEOUT;
+    latest = earliest + 32;
+
+    // Tell the model of the stall ahead of time. Which trigger comes first is judged below.
+    env.model.stall_unsure[port] = 1'b1;
+    env.model.set_error(port, KIND_STALL);
+    env.model.trigger(port, TRIGGER_STALL, latest);
+
+    // Place the other trigger
+    if (other == TRIGGER_MALFORMED) begin
+      int beats;
+      longint sop = earliest + ((offset < -4) ? offset : -4) - 8;
+      bad = new_mem_write(qps_address_map::host_address(port), 64, device(port));
+      bad.frame_extra = 1;
+      beats = bad.to_beats(DOWN_BYTES).size();
+      write = new(bad);
+      write.stall_before_last = int'(earliest + offset - sop) - beats;
+      while (qps_report::cycle < sop - 1) env.wait_cycles(1);
+      env.send_item(port, write);
+      env.wait_sent(write);
+      seen = write.end_cycle + 1;
+      check(write.start_cycle + 1 < earliest, $sformatf(
+            "%s: the write started in cycle %0d, not before the earliest stall cycle %0d", label,
+            write.start_cycle + 1, earliest));
+      check(!write.aborted && !write.truncated, $sformatf(
+            "%s: the write was cut before its eop", label));
+    end else begin
+      longint fall_before = link_fall[port];
+      int down_wait = 0;
+      while (qps_report::cycle < earliest + offset - 1 && link_fall[port] == fall_before)
+        env.wait_cycles(1);
+      env.dll[port].enable_link = 1'b0;
+      while (link_fall[port] == fall_before && down_wait < 4000) begin
+        env.wait_cycles(1);
+        down_wait++;
+      end
+      seen = link_fall[port] + 1;
+    end
+    note($sformatf("%s: last beat accepted in cycle %0d, oldest waiting read seen in cycle %0d, stall trigger due between cycles %0d and %0d, %s seen in cycle %0d (%0d)",
+                   label, last_accept[port], reads[2].start_cycle + 1, earliest, latest,
+                   trigger_name(other), seen, seen - earliest));
+
+    // Let the drain answer the waiting reads
+    while (qps_report::cycle < latest + 20) env.wait_cycles(1);
+    wait_answers(first_tag, READS);
+    env.wait_cycles(300);
+
+    // TRIGGER holds the triggers of the first trigger cycle only
+    read_bridge(port, REG_CTN_STS, status);
+    read_bridge(port, REG_ERR_STS, errors);
+    bits = status[5:1];
+    offsets.push_back(int'(seen - earliest));
+    triggers.push_back(bits);
+    note($sformatf("%s: QPS_CTN_STS %03h, QPS_ERR_STS %02h, link_disable rose in cycle %0d (%0d)",
+                   label, status[9:0], errors[7:0], disable_rise[port], disable_rise[port] - earliest));
+    check(status[0], $sformatf("%s: CONTAINED is clear", label));
+    check(bits == other_only || bits == stall_only || bits == (other_only | stall_only), $sformatf(
+          "%s: TRIGGER is %05b", label, bits));
+    if (seen < earliest)
+      check(bits == other_only, $sformatf(
+            "%s: TRIGGER is %05b although the stall timer could not have expired yet", label, bits));
+    if (seen > latest)
+      check(bits == stall_only, $sformatf(
+            "%s: TRIGGER is %05b although the stall trigger was due by cycle %0d", label, bits,
+            latest));
+
+    // The stall timer stops when the port closes, so STALL is set only if the stall came first
+    // or in the same cycle. The other trigger's own error kind is set in every case it happened.
+    check(errors[KIND_STALL] == bits[TRIGGER_STALL], $sformatf(
+          "%s: STALL error kind is %0d with TRIGGER %05b", label, errors[KIND_STALL], bits));
+    if (other == TRIGGER_MALFORMED)
+      check(errors[KIND_MALFORMED], $sformatf("%s: MALFORMED error kind is clear", label));
+    else if (bits[TRIGGER_SURPRISE])
+      check(errors[KIND_SURPRISE_DOWN], $sformatf("%s: SURPRISE_DOWN error kind is clear", label));
+
+    // Bounds from the trigger cycle, which is the other trigger's if its bit is set
+    bound = bits[other] ? seen : ((seen - 1 < latest) ? seen - 1 : latest);
+    check(last_accept[port] <= bound + 16, $sformatf(
+          "%s: port %0d accepted a transmit beat in cycle %0d, trigger by cycle %0d", label, port,
+          last_accept[port], bound));
+    owed_answers(first_tag, READS, owed, answered, last_answer);
+    check(owed == READS - 2 && answered == owed, $sformatf(
+          "%s: %0d of %0d waiting reads answered, expected %0d waiting", label, answered, owed,
+          READS - 2));
+    check(last_answer <= bound + 256, $sformatf(
+          "%s: the last answer left in cycle %0d, trigger by cycle %0d", label, last_answer, bound));
+    for (int t = first_tag; t < first_tag + READS; t++)
+    if (answer_count.exists(t))
+      check(answer_count[t] == 1, $sformatf("%s: read tag %02h got %0d completions", label, t,
+                                            answer_count[t]));
+
+    // The malformed write is dropped with one MALFORMED record whichever trigger came first,
+    // because the malformed check comes before the containment check of an open TLP
+    reason_count(REASON_MALFORMED, malformed_after);
+    reason_count(REASON_CONTAINED, contained_after);
+    check(malformed_after - malformed_before == ((other == TRIGGER_MALFORMED) ? 1 : 0), $sformatf(
+          "%s: %0d MALFORMED records", label, malformed_after - malformed_before));
+    check(contained_after == contained_before, $sformatf(
+          "%s: %0d CONTAINED records, expected none", label, contained_after - contained_before));
+    if (other == TRIGGER_MALFORMED) begin
+      check(host_writes == writes_before, $sformatf("%s: the write reached the host", label));
+      check(env.dll[0].tx.nullified_count - nullified_before <= 1, $sformatf(
+            "%s: more than one nullified ending at port 0", label));
+      if (last_nullify[0] != nullify_before)
+        check(last_nullify[0] <= bound + 16, $sformatf(
+              "%s: port 0 ended the write with a nullified beat in cycle %0d, trigger by cycle %0d",
+              label, last_nullify[0], bound));
+    end
+
+    // Clear the error status, release the port and bring up a new link for the next round
+    write_bridge(port, REG_ERR_STS, 32'h0000_00ff);
+    write_bridge(port, pcie_cap[port] + 8, 32'h000f_0000, 4'b1100);
+    env.dll[port].tx.hold_class[CLASS_NP] = 1'b0;
+    settle();
+    release_port(port);
+    settle();
+    env.model.stall_unsure[port] = 1'b0;
+    env.dll[port].down_delay = 0;
+  endtask
+
+  // Across the sweep TRIGGER goes from the other trigger alone through both to the stall alone
+  function void judge(int other);
+    int order[$];
+    int phase = 0;
+    int both = 0;
+    int first_both = 0;
+    int last_other = -1000;
+    int first_stall = 1000;
+    foreach (offsets[i]) begin
+      int at = order.size();
+      while (at > 0 && offsets[order[at-1]] > offsets[i]) at--;
+      order.insert(at, i);
+    end
+    foreach (order[n]) begin
+      int i = order[n];
+      int kind = (triggers[i] == 5'(1 << other)) ? 0 :
+          (triggers[i] == 5'((1 << other) | (1 << TRIGGER_STALL))) ? 1 :
+          (triggers[i] == 5'(1 << TRIGGER_STALL)) ? 2 : 3;
+      if (kind == 3) continue;
+      check(kind >= phase, $sformatf(
+            "%s sweep: TRIGGER %05b at offset %0d follows a later phase", trigger_name(other),
+            triggers[i], offsets[i]));
+      if (kind > phase) phase = kind;
+      if (kind == 0 && offsets[i] > last_other) last_other = offsets[i];
+      if (kind == 1 && both++ == 0) first_both = offsets[i];
+      if (kind == 2 && offsets[i] < first_stall) first_stall = offsets[i];
+    end
+    if (both > 0)
+      note($sformatf("%s sweep: both bits at %0d offsets from %0d, the other trigger alone up to %0d, the stall alone from %0d",
+                     trigger_name(other), both, first_both, last_other, first_stall));
+    check(both > 0, $sformatf(
+          "%s sweep: no offset set both TRIGGER bits (other alone up to %0d, stall alone from %0d)",
+          trigger_name(other), last_other, first_stall));
+    offsets.delete();
+    triggers.delete();
+  endfunction
+
+  // The range and the sweeps can be narrowed or widened to reproduce one round
+  virtual task body();
+    int sweep[$] = '{TRIGGER_MALFORMED, TRIGGER_SURPRISE};
+    int first = -MARGIN;
+    int last = 32 + MARGIN;
+    string only;
+    bit stopped = 1'b0;
+    void'($value$plusargs("sweep_from=%d", first));
+    void'($value$plusargs("sweep_to=%d", last));
+    if ($value$plusargs("sweep=%s", only))
+      sweep = (only == "surprise") ? '{TRIGGER_SURPRISE} : '{TRIGGER_MALFORMED};
+    configure();
+    start_watch();
+    write_bridge(port, REG_STALL_TIMEOUT, TIMEOUT);
+    foreach (sweep[s]) begin
+      note($sformatf("%s swept from offset %0d to %0d of the stall window", trigger_name(sweep[s]),
+                     first, last));
+      for (int offset = first; offset <= last && !stopped; offset++) begin
+        round(sweep[s], offset, 8'h40 + 4 * ((offset - first) % 48));
+
+        // A register read that disagreed with the model stays expected, so every later settle
+        // would wait for its full limit
+        if (env.sb.outstanding() > 0) begin
+          note($sformatf("stopping after offset %0d, which left %0d expected TLPs undelivered",
+                         offset, env.sb.outstanding()));
+          stopped = 1'b1;
+        end
+      end
+      if (!stopped) judge(sweep[s]);
+    end
+    write_bridge(port, REG_STALL_TIMEOUT, 32'h0001_0000);
+    env.endpoint[port].auto_complete = 1'b1;
+    exercise(port, 8'hf0);
+    check_buffer(1'b1, "after the two sweeps");
+  endtask
+endclass
+
 class qps_contain_registry;
   static function qps_test create(string name);
     // Peer completions exist only where peer-to-peer traffic is routed
@@ -1791,6 +2080,10 @@ class qps_contain_registry;
       end
       "config_write_passes_posted": begin
         qps_test_config_write_passes_posted selected = new();
+        return selected;
+      end
+      "two_triggers_one_cycle": begin
+        qps_test_two_triggers_one_cycle selected = new();
         return selected;
       end
       default: return null;

@@ -154,6 +154,10 @@ class qps_model extends qps_commit_hook;
   longint upstream_down_cycle;
   bit log_inexact[NUM_PORTS];
 
+  // Set by a test that knows a stall trigger only within its window while another trigger of
+  // the port falls in it, and that checks TRIGGER and the STALL error kind itself
+  bit stall_unsure[NUM_PORTS];
+
   function new(qps_env env);
     this.env = env;
     this.sb  = env.sb;
@@ -1116,6 +1120,8 @@ class qps_model extends qps_commit_hook;
     if (offset == REG_BUF_STATUS && bridge == 0 && !idle()) known = 32'h0;
     if (offset == REG_ERR_STS && !settled) known = 32'h0;
     if (offset == REG_CTN_STS) known &= 32'hffff_fdff;
+    if (offset == REG_CTN_STS && stall_unsure[bridge]) known &= 32'hffff_ffc1;
+    if (offset == REG_ERR_STS && stall_unsure[bridge]) known &= ~(32'h1 << KIND_STALL);
     return known;
   endfunction
 
