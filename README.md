@@ -238,7 +238,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until they are disposed of. A run of such TLPs faster than their disposal, while the partner uses every credit, could leave a TLP within credits without an entry, and it would be dropped as OVERFLOW. No test sends such a run. This follows from the cause of the former seed 2 failure of the ingress unit testbench, where three nullified posted TLPs held entries at once. |
 | `random_events` (storage seed 2) | failing test | After the drain, bridge 1 reads QPS_LOG_FULL_DROPS and its UNEXPECTED_CPL record counter one lower than the model predicts. Not isolated between model and RTL. The accelerator seeds fail on transmit gaps only (see above), and the storage seeds 1 and 3 pass. A TLP that follows a malformed or overflowing TLP is now dropped as CONTAINED from the trigger cycle, because the ingress closes itself on its own trigger. |
 | `trigger_mid_drain` (both) | failing test | A TLP that is being received when a stall trigger contains its port is logged as CONTAINED. When the containment's link-down cuts it, the specification makes it nullified without a record, and when its malformed tail arrives while the port is contained, it must be dropped as MALFORMED. |
-| `two_triggers_one_cycle` (both) | failing test | The test sweeps a malformed eop and then a surprise link-down of port 1 across the window of a stall trigger, one cycle at a time. A malformed TLP latches containment about five cycles after its eop, later than the specification's trigger cycle, so a malformed eop one to five cycles before the earliest stall cycle gives the stall bit in TRIGGER, and six cycles before it the STALL error kind is set although only the malformed trigger latched. A surprise link-down one cycle before the stall trigger also leaves STALL set, because the stall timer still runs a cycle after the port closed, and one cycle after the stall trigger, before dn_link_disable rises, it sets no SURPRISE_DOWN. The suite run stops at the first round that the model cannot settle, which is the malformed eop two cycles into the window, where the write open at the stall trigger is logged CONTAINED (see `trigger_mid_drain`). The other rounds were run alone with `+sweep`, `+sweep_from` and `+sweep_to`. |
+| `two_triggers_one_cycle` (both) | failing test | The test sweeps a malformed eop and then a surprise link-down of port 1 across the window of a stall trigger, one cycle at a time. A malformed TLP latches containment about five cycles after its eop, later than the specification's trigger cycle, so a malformed eop one to five cycles before the earliest stall cycle gives the stall bit in TRIGGER, no offset inside the window gives both bits, and six cycles before it the STALL error kind is set although only the malformed trigger latched. A surprise link-down one cycle before the stall trigger also leaves STALL set, because the stall timer still runs a cycle after the port closed, and one cycle after the stall trigger, before dn_link_disable rises, it sets no SURPRISE_DOWN. The run stops at the first round that the model cannot settle, which is that last case, or the malformed eop two cycles into the window while the write open at the stall trigger is still logged CONTAINED (see `trigger_mid_drain`). Rounds beyond the stop can be run alone with `+sweep`, `+sweep_from` and `+sweep_to`. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
 | Log FIFO after a port closes | weakness | The switch writes the PORT_CLOSED records of a closing port in an order the specification leaves open, so the model stops comparing a log's FIFO registers once two different records may have landed in either order. The record counters are still compared. |
