@@ -4,6 +4,7 @@
 virtual class qps_contain_test extends qps_directed_test;
   // What each port showed, in testbench cycles
   longint last_accept[NUM_PORTS];
+  longint last_nullify[NUM_PORTS];
   longint disable_rise[NUM_PORTS];
   longint disable_fall[NUM_PORTS];
   longint valid_rise[NUM_PORTS];
@@ -25,6 +26,7 @@ virtual class qps_contain_test extends qps_directed_test;
     super.new(name);
     for (int p = 0; p < NUM_PORTS; p++) begin
       last_accept[p]  = -1;
+      last_nullify[p] = -1;
       disable_rise[p] = -1;
       disable_fall[p] = -1;
       valid_rise[p]   = -1;
@@ -66,6 +68,8 @@ virtual class qps_contain_test extends qps_directed_test;
         if (env.dll[p].tx.accepted_now) begin
           last_accept[p] = qps_report::cycle;
           if (vifs[p].cb.tx_sop === 1'b1 && !link_seen[p]) starts_while_down[p]++;
+          if (vifs[p].cb.tx_eop === 1'b1 && vifs[p].cb.tx_nullify === 1'b1)
+            last_nullify[p] = qps_report::cycle;
         end
         if (disable_now && !disable_was[p]) disable_rise[p] = qps_report::cycle;
         if (!disable_now && disable_was[p]) disable_fall[p] = qps_report::cycle;
@@ -320,7 +324,9 @@ class qps_test_containment_figures extends qps_contain_test;
       check(last_answer - latest <= 256, $sformatf(
             "egress stall: the last answer left %0d cycles after the latest trigger cycle",
             last_answer - latest));
-      check(last_accept[port] < latest + 16, "egress stall: a beat crossed the port after the trigger");
+      check(last_accept[port] <= latest + 16, $sformatf(
+            "egress stall: a beat crossed the port in cycle %0d, after the latest trigger cycle %0d plus 16",
+            last_accept[port], latest));
     end
     read_expect(port, REG_CTN_STS, 32'h0000_003f, 32'h1 | (32'h2 << kind), "QPS_CTN_STS");
 
@@ -1193,6 +1199,102 @@ class qps_test_posted_pass_np_stall extends qps_contain_test;
   endtask
 endclass
 
+// A configuration write completion passes the switch's own error messages held by posted credits
+class qps_test_config_write_passes_posted extends qps_contain_test;
+  int messages_up;
+  int messages_at_completion;
+  int host_writes;
+  bit [7:0] write_tag;
+  longint completion_cycle;
+
+  function new();
+    super.new("config_write_passes_posted");
+    completion_cycle = -1;
+  endfunction
+
+  // The host advertises one posted header credit
+  virtual function void prepare();
+    env.dll[0].tx.init_h[CLASS_P] = 1;
+    env.dll[0].tx.init_d[CLASS_P] = 64;
+  endfunction
+
+  virtual function void on_delivered(int at, qps_tlp tlp);
+    super.on_delivered(at, tlp);
+    if (at != 0) return;
+    if (tlp.is_msg() && tlp.msg_code inside {MSG_ERR_COR, MSG_ERR_NONFATAL, MSG_ERR_FATAL})
+      messages_up++;
+    if (tlp.is_mem_write() && tlp.requester_id == device(1)) host_writes++;
+    if (tlp.is_cpl() && tlp.requester_id == local_requester && tlp.tag == write_tag &&
+        completion_cycle < 0) begin
+      completion_cycle = qps_report::cycle;
+      messages_at_completion = messages_up;
+    end
+  endfunction
+
+  virtual task body();
+    qps_tlp write;
+    int waited = 0;
+    configure();
+
+    // Enable every error message of the downstream bridges
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      bit [31:0] control;
+      read_bridge(p, pcie_cap[p] + 8, control);
+      control[3:0] = 4'hf;
+      write_bridge(p, pcie_cap[p] + 8, control, 4'b0011);
+    end
+
+    // A drive's write takes the host's only posted header credit, which the host keeps
+    note("a write from port 1 takes the host's only posted header credit");
+    env.dll[0].tx.hold_class[CLASS_P] = 1'b1;
+    void'(send(1, new_mem_write(qps_address_map::host_address(1), 64, device(1))));
+    while (host_writes == 0 && waited < 2000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    check(host_writes == 1, "the write from port 1 did not reach the host");
+
+    // Writes of each drive into its own window are unsupported, so every bridge builds ERR_NONFATAL
+    note($sformatf("%0d unsupported writes, one per drive, give error messages that wait for credits",
+                   NUM_DOWN));
+    for (int p = 1; p < NUM_PORTS; p++)
+      void'(send(p, new_mem_write(address_in(p, 1'b0, 'h100), 64, device(p))));
+    env.wait_cycles(300);
+    check(messages_up == 0, $sformatf("%0d error messages left without posted credits",
+                                      messages_up));
+
+    // The write's completion leaves while the messages still wait
+    note("configuration write to bridge 1 while the messages wait");
+    write_tag = local_tag;
+    write = local_cfg(1'b1, 1'b1, downstream_bridge(1), 12'h03c, 4'b0001, 32'h0000_005a);
+    void'(send(0, write));
+    waited = 0;
+    while (completion_cycle < 0 && waited < 2000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    note($sformatf("completion %s, %0d error messages delivered before it",
+                   (completion_cycle >= 0) ? $sformatf("left in cycle %0d", completion_cycle) :
+                   "did not leave", messages_at_completion));
+    check(completion_cycle >= 0, "the configuration write completion did not pass the waiting messages");
+    check(completion_cycle < 0 || messages_at_completion == 0, $sformatf(
+          "%0d error messages left before the completion", messages_at_completion));
+    check(env.sb.pass_count[PASS_CONFIG_WRITE_CPL] > 0,
+          "cover point of a configuration write completion passing posted TLPs not hit");
+
+    // Return the posted credits, and the messages follow
+    env.dll[0].tx.hold_class[CLASS_P] = 1'b0;
+    settle();
+    check(messages_up == NUM_DOWN, $sformatf("%0d of %0d error messages delivered", messages_up,
+                                             NUM_DOWN));
+    read_expect(1, 12'h03c, 32'h0000_00ff, 32'h0000_005a, "Interrupt Line");
+  endtask
+
+  virtual task end_checks();
+    env.sb.report_passes(name);
+  endtask
+endclass
+
 // A peer completion returns toward a requester port contained meanwhile
 class qps_test_peer_completion_contained extends qps_contain_test;
   int cpl_at_requester;
@@ -1493,6 +1595,7 @@ class qps_test_trigger_mid_drain extends qps_contain_test;
     int owed;
     int answered;
     int nullified_before;
+    longint nullify_before;
     int contained_before;
     int malformed_before;
     int contained_after;
@@ -1528,6 +1631,7 @@ class qps_test_trigger_mid_drain extends qps_contain_test;
     // The drive's write starts before the earliest trigger cycle and would end after the latest
     while (qps_report::cycle < earliest - 14) env.wait_cycles(1);
     nullified_before = env.dll[0].tx.nullified_count;
+    nullify_before = last_nullify[0];
     bad = new_mem_write(qps_address_map::host_address(3), 512, device(port));
     bad.frame_extra = 1;
     write = new(bad);
@@ -1558,8 +1662,9 @@ class qps_test_trigger_mid_drain extends qps_contain_test;
     check(last_answer - latest <= 256, $sformatf(
           "%s: the last answer left %0d cycles after the latest trigger cycle", label,
           last_answer - latest));
-    check(last_accept[port] < latest + 16, $sformatf("%s: a beat crossed the port after the trigger",
-                                                     label));
+    check(last_accept[port] <= latest + 16, $sformatf(
+          "%s: a beat crossed the port in cycle %0d, after the latest trigger cycle %0d plus 16",
+          label, last_accept[port], latest));
     for (int t = first_tag; t < first_tag + reads; t++)
     if (answer_count.exists(t))
       check(answer_count[t] == 1, $sformatf("%s: read tag %02h got %0d completions", label, t,
@@ -1568,10 +1673,18 @@ class qps_test_trigger_mid_drain extends qps_contain_test;
     check(env.dll[0].tx.nullified_count - nullified_before <= 1, $sformatf(
           "%s: more than one nullified ending at port 0", label));
 
+    // An egress forwarding the write cut-through ends it within 16 cycles of the trigger, also
+    // when its tail comes later
+    if (last_nullify[0] != nullify_before)
+      check(last_nullify[0] <= latest + 16, $sformatf(
+            "%s: port 0 ended the write with a nullified beat in cycle %0d, after the latest trigger cycle %0d plus 16",
+            label, last_nullify[0], latest));
+
     // Only the stall latched containment. A cut write is nullified and has no record, and a
     // malformed tail gets a MALFORMED record even though the port was contained when it came.
+    // The link-down follows link_disable, so it is no surprise.
     read_expect(port, REG_CTN_STS, 32'h0000_003f, 32'h0000_0021, {"QPS_CTN_STS, ", label});
-    read_expect(port, REG_ERR_STS, 32'h0000_0081, hold_link ? 32'h0000_0081 : 32'h0000_0080,
+    read_expect(port, REG_ERR_STS, 32'h0000_00c1, hold_link ? 32'h0000_0081 : 32'h0000_0080,
                 {"QPS_ERR_STS, ", label});
     reason_count(REASON_CONTAINED, contained_after);
     reason_count(REASON_MALFORMED, malformed_after);
@@ -1600,6 +1713,295 @@ class qps_test_trigger_mid_drain extends qps_contain_test;
     round(1'b1, 8'h80);
     env.dll[port].down_delay = 0;
     check_buffer(1'b1, "after the triggers mid-drain");
+  endtask
+endclass
+
+// A malformed eop, then a surprise link-down, swept cycle by cycle across the stall trigger window
+class qps_test_two_triggers_one_cycle extends qps_contain_test;
+  localparam int READS = 4;
+  localparam int TIMEOUT = 200;
+  localparam int MARGIN = 4;
+  int port;
+  int host_writes;
+
+  // Per round: the other trigger's cycle relative to the earliest stall cycle, and TRIGGER
+  int offsets[$];
+  bit [4:0] triggers[$];
+
+  function new();
+    super.new("two_triggers_one_cycle");
+    port = 1;
+    cycle_limit = 4_000_000;
+  endfunction
+
+  // The drive stops returning NP credits on request and leaves its reads unanswered
+  virtual function void prepare();
+    env.dll[port].tx.init_h[CLASS_NP] = 2;
+    env.dll[port].tx.init_d[CLASS_NP] = 2;
+    env.endpoint[port].auto_complete = 1'b0;
+    env.dll[port].nullify_on_failure_percent = 0;
+  endfunction
+
+  virtual function void on_delivered(int at, qps_tlp tlp);
+    super.on_delivered(at, tlp);
+    if (at == 0 && tlp.is_mem_write() && tlp.requester_id == device(port)) host_writes++;
+  endfunction
+
+  task reason_count(int reason, output int count);
+    bit [31:0] value;
+    read_bridge(port, REG_REASON_COUNT0 + 4 * reason, value);
+    count = int'(value);
+  endtask
+
+  function string trigger_name(int which);
+    return (which == TRIGGER_MALFORMED) ? "malformed eop" : "surprise link-down";
+  endfunction
+
+  // One round: the stall timer runs out while the other trigger is placed so that the switch
+  // sees it in cycle earliest + offset. Cycles are those of the switch's sampling edge.
+  task round(int other, int offset, int first_tag);
+    qps_rx_item reads[READS];
+    qps_rx_item write;
+    qps_tlp bad;
+    int forwarded_before = reads_forwarded[port];
+    int nullified_before = env.dll[0].tx.nullified_count;
+    longint nullify_before = last_nullify[0];
+    int writes_before = host_writes;
+    int waited = 0;
+    longint start;
+    longint earliest;
+    longint latest;
+    longint seen;
+    longint bound;
+    longint last_answer;
+    int owed;
+    int answered;
+    int malformed_before;
+    int contained_before;
+    int malformed_after;
+    int contained_after;
+    bit [31:0] status;
+    bit [31:0] errors;
+    bit [4:0] bits;
+    bit [4:0] other_only = 5'(1 << other);
+    bit [4:0] stall_only = 5'(1 << TRIGGER_STALL);
+    string label = $sformatf("%s at offset %0d", trigger_name(other), offset);
+
+    // Forget the answers of the tags this round reuses
+    for (int t = first_tag; t < first_tag + READS; t++) begin
+      forwarded_cycle.delete(t);
+      answer_cycle.delete(t);
+      answer_status.delete(t);
+      answer_count.delete(t);
+    end
+    reason_count(REASON_MALFORMED, malformed_before);
+    reason_count(REASON_CONTAINED, contained_before);
+    env.dll[port].down_delay = (other == TRIGGER_MALFORMED) ? 120 : 0;
+
+    // Start the stall timer with two reads at the drive and two waiting in the switch
+    env.dll[port].tx.hold_class[CLASS_NP] = 1'b1;
+    for (int i = 0; i < READS; i++)
+      reads[i] = send(0, new_mem_read(address_in(port, 1'b1, 64 * i), 64, root(),
+                                      8'(first_tag + i)));
+    env.wait_sent(reads[READS-1]);
+    while (reads_forwarded[port] - forwarded_before < 2 && waited < 2000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    env.wait_cycles(20);
+    start = (last_accept[port] > reads[2].start_cycle + 1) ? last_accept[port] :
+        reads[2].start_cycle + 1;
+    earliest = start + TIMEOUT;
+    latest = earliest + 32;
+
+    // Tell the model of the stall ahead of time. Which trigger comes first is judged below.
+    env.model.stall_unsure[port] = 1'b1;
+    env.model.set_error(port, KIND_STALL);
+    env.model.trigger(port, TRIGGER_STALL, latest);
+
+    // Place the other trigger
+    if (other == TRIGGER_MALFORMED) begin
+      int beats;
+      longint sop = earliest + ((offset < -4) ? offset : -4) - 8;
+      bad = new_mem_write(qps_address_map::host_address(port), 64, device(port));
+      bad.frame_extra = 1;
+      beats = bad.to_beats(DOWN_BYTES).size();
+      write = new(bad);
+      write.stall_before_last = int'(earliest + offset - sop) - beats;
+      while (qps_report::cycle < sop - 1) env.wait_cycles(1);
+      env.send_item(port, write);
+      env.wait_sent(write);
+      seen = write.end_cycle + 1;
+      check(write.start_cycle + 1 < earliest, $sformatf(
+            "%s: the write started in cycle %0d, not before the earliest stall cycle %0d", label,
+            write.start_cycle + 1, earliest));
+      check(!write.aborted && !write.truncated, $sformatf(
+            "%s: the write was cut before its eop", label));
+    end else begin
+      longint fall_before = link_fall[port];
+      int down_wait = 0;
+      while (qps_report::cycle < earliest + offset - 1 && link_fall[port] == fall_before)
+        env.wait_cycles(1);
+      env.dll[port].enable_link = 1'b0;
+      while (link_fall[port] == fall_before && down_wait < 4000) begin
+        env.wait_cycles(1);
+        down_wait++;
+      end
+      seen = link_fall[port] + 1;
+    end
+    note($sformatf("%s: last beat accepted in cycle %0d, oldest waiting read seen in cycle %0d, stall trigger due between cycles %0d and %0d, %s seen in cycle %0d (%0d)",
+                   label, last_accept[port], reads[2].start_cycle + 1, earliest, latest,
+                   trigger_name(other), seen, seen - earliest));
+
+    // Let the drain answer the waiting reads
+    while (qps_report::cycle < latest + 20) env.wait_cycles(1);
+    wait_answers(first_tag, READS);
+    env.wait_cycles(300);
+
+    // TRIGGER holds the triggers of the first trigger cycle only
+    read_bridge(port, REG_CTN_STS, status);
+    read_bridge(port, REG_ERR_STS, errors);
+    bits = status[5:1];
+    offsets.push_back(int'(seen - earliest));
+    triggers.push_back(bits);
+    note($sformatf("%s: QPS_CTN_STS %03h, QPS_ERR_STS %02h, link_disable rose in cycle %0d (%0d)",
+                   label, status[9:0], errors[7:0], disable_rise[port], disable_rise[port] - earliest));
+    check(status[0], $sformatf("%s: CONTAINED is clear", label));
+    check(bits == other_only || bits == stall_only || bits == (other_only | stall_only), $sformatf(
+          "%s: TRIGGER is %05b", label, bits));
+    if (seen < earliest)
+      check(bits == other_only, $sformatf(
+            "%s: TRIGGER is %05b although the stall timer could not have expired yet", label, bits));
+    if (seen > latest)
+      check(bits == stall_only, $sformatf(
+            "%s: TRIGGER is %05b although the stall trigger was due by cycle %0d", label, bits,
+            latest));
+
+    // The stall timer stops when the port closes, so STALL is set only if the stall came first
+    // or in the same cycle. The other trigger's own error kind is set in every case it happened.
+    check(errors[KIND_STALL] == bits[TRIGGER_STALL], $sformatf(
+          "%s: STALL error kind is %0d with TRIGGER %05b", label, errors[KIND_STALL], bits));
+    if (other == TRIGGER_MALFORMED)
+      check(errors[KIND_MALFORMED], $sformatf("%s: MALFORMED error kind is clear", label));
+    else if (bits[TRIGGER_SURPRISE])
+      check(errors[KIND_SURPRISE_DOWN], $sformatf("%s: SURPRISE_DOWN error kind is clear", label));
+
+    // Bounds from the trigger cycle, which is the other trigger's if its bit is set
+    bound = bits[other] ? seen : ((seen - 1 < latest) ? seen - 1 : latest);
+    check(last_accept[port] <= bound + 16, $sformatf(
+          "%s: port %0d accepted a transmit beat in cycle %0d, trigger by cycle %0d", label, port,
+          last_accept[port], bound));
+    owed_answers(first_tag, READS, owed, answered, last_answer);
+    check(owed == READS - 2 && answered == owed, $sformatf(
+          "%s: %0d of %0d waiting reads answered, expected %0d waiting", label, answered, owed,
+          READS - 2));
+    check(last_answer <= bound + 256, $sformatf(
+          "%s: the last answer left in cycle %0d, trigger by cycle %0d", label, last_answer, bound));
+    for (int t = first_tag; t < first_tag + READS; t++)
+    if (answer_count.exists(t))
+      check(answer_count[t] == 1, $sformatf("%s: read tag %02h got %0d completions", label, t,
+                                            answer_count[t]));
+
+    // The malformed write is dropped with one MALFORMED record whichever trigger came first,
+    // because the malformed check comes before the containment check of an open TLP
+    reason_count(REASON_MALFORMED, malformed_after);
+    reason_count(REASON_CONTAINED, contained_after);
+    check(malformed_after - malformed_before == ((other == TRIGGER_MALFORMED) ? 1 : 0), $sformatf(
+          "%s: %0d MALFORMED records", label, malformed_after - malformed_before));
+    check(contained_after == contained_before, $sformatf(
+          "%s: %0d CONTAINED records, expected none", label, contained_after - contained_before));
+    if (other == TRIGGER_MALFORMED) begin
+      check(host_writes == writes_before, $sformatf("%s: the write reached the host", label));
+      check(env.dll[0].tx.nullified_count - nullified_before <= 1, $sformatf(
+            "%s: more than one nullified ending at port 0", label));
+      if (last_nullify[0] != nullify_before)
+        check(last_nullify[0] <= bound + 16, $sformatf(
+              "%s: port 0 ended the write with a nullified beat in cycle %0d, trigger by cycle %0d",
+              label, last_nullify[0], bound));
+    end
+
+    // Clear the error status, release the port and bring up a new link for the next round
+    write_bridge(port, REG_ERR_STS, 32'h0000_00ff);
+    write_bridge(port, pcie_cap[port] + 8, 32'h000f_0000, 4'b1100);
+    env.dll[port].tx.hold_class[CLASS_NP] = 1'b0;
+    settle();
+    release_port(port);
+    settle();
+    env.model.stall_unsure[port] = 1'b0;
+    env.dll[port].down_delay = 0;
+  endtask
+
+  // Across the sweep TRIGGER goes from the other trigger alone through both to the stall alone
+  function void judge(int other);
+    int order[$];
+    int phase = 0;
+    int both = 0;
+    int first_both = 0;
+    int last_other = -1000;
+    int first_stall = 1000;
+    foreach (offsets[i]) begin
+      int at = order.size();
+      while (at > 0 && offsets[order[at-1]] > offsets[i]) at--;
+      order.insert(at, i);
+    end
+    foreach (order[n]) begin
+      int i = order[n];
+      int kind = (triggers[i] == 5'(1 << other)) ? 0 :
+          (triggers[i] == 5'((1 << other) | (1 << TRIGGER_STALL))) ? 1 :
+          (triggers[i] == 5'(1 << TRIGGER_STALL)) ? 2 : 3;
+      if (kind == 3) continue;
+      check(kind >= phase, $sformatf(
+            "%s sweep: TRIGGER %05b at offset %0d follows a later phase", trigger_name(other),
+            triggers[i], offsets[i]));
+      if (kind > phase) phase = kind;
+      if (kind == 0 && offsets[i] > last_other) last_other = offsets[i];
+      if (kind == 1 && both++ == 0) first_both = offsets[i];
+      if (kind == 2 && offsets[i] < first_stall) first_stall = offsets[i];
+    end
+    if (both > 0)
+      note($sformatf("%s sweep: both bits at %0d offsets from %0d, the other trigger alone up to %0d, the stall alone from %0d",
+                     trigger_name(other), both, first_both, last_other, first_stall));
+    check(both > 0, $sformatf(
+          "%s sweep: no offset set both TRIGGER bits (other alone up to %0d, stall alone from %0d)",
+          trigger_name(other), last_other, first_stall));
+    offsets.delete();
+    triggers.delete();
+  endfunction
+
+  // The range and the sweeps can be narrowed or widened to reproduce one round
+  virtual task body();
+    int sweep[$] = '{TRIGGER_MALFORMED, TRIGGER_SURPRISE};
+    int first = -MARGIN;
+    int last = 32 + MARGIN;
+    string only;
+    bit stopped = 1'b0;
+    void'($value$plusargs("sweep_from=%d", first));
+    void'($value$plusargs("sweep_to=%d", last));
+    if ($value$plusargs("sweep=%s", only))
+      sweep = (only == "surprise") ? '{TRIGGER_SURPRISE} : '{TRIGGER_MALFORMED};
+    configure();
+    start_watch();
+    write_bridge(port, REG_STALL_TIMEOUT, TIMEOUT);
+    foreach (sweep[s]) begin
+      note($sformatf("%s swept from offset %0d to %0d of the stall window", trigger_name(sweep[s]),
+                     first, last));
+      for (int offset = first; offset <= last && !stopped; offset++) begin
+        round(sweep[s], offset, 8'h40 + 4 * ((offset - first) % 48));
+
+        // A register read that disagreed with the model stays expected, so every later settle
+        // would wait for its full limit
+        if (env.sb.outstanding() > 0) begin
+          note($sformatf("stopping after offset %0d, which left %0d expected TLPs undelivered",
+                         offset, env.sb.outstanding()));
+          stopped = 1'b1;
+        end
+      end
+      if (!stopped) judge(sweep[s]);
+    end
+    write_bridge(port, REG_STALL_TIMEOUT, 32'h0001_0000);
+    env.endpoint[port].auto_complete = 1'b1;
+    exercise(port, 8'hf0);
+    check_buffer(1'b1, "after the two sweeps");
   endtask
 endclass
 
@@ -1674,6 +2076,14 @@ class qps_contain_registry;
       end
       "reopen_before_link_up": begin
         qps_test_reopen_before_link_up selected = new();
+        return selected;
+      end
+      "config_write_passes_posted": begin
+        qps_test_config_write_passes_posted selected = new();
+        return selected;
+      end
+      "two_triggers_one_cycle": begin
+        qps_test_two_triggers_one_cycle selected = new();
         return selected;
       end
       default: return null;

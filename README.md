@@ -261,13 +261,12 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until they are disposed of. A run of such TLPs faster than their disposal, while the partner uses every credit, could leave a TLP within credits without an entry, and it would be dropped as OVERFLOW. No test sends such a run. This follows from the cause of the former seed 2 failure of the ingress unit testbench, where three nullified posted TLPs held entries at once. |
 | `random_events` (storage seed 8) | failing test | A malformed TLP contains port 1, and a 121-dword write whose sop arrived three cycles after the trigger is cut off when the containment takes the link down. The specification makes a TLP that its link-down cuts nullified without a record, ahead of the contained-at-sop rule, but the switch logs it as CONTAINED, so QPS_REASON_COUNT5 of bridge 1 reads one higher than the model. Seeds 10 and 19, outside the suite, fail the same way on port 3 and on port 1, where seed 19 ends the TLP with a nullified eop before the link-down. |
 | `trigger_mid_drain` (both) | failing test | A TLP that is being received when a stall trigger contains its port is logged as CONTAINED. When the containment's link-down cuts it, the specification makes it nullified without a record, and when its malformed tail arrives while the port is contained, it must be dropped as MALFORMED. |
-| Two triggers in one cycle on one port | not tested | Distinct triggers of one port cannot be aligned to one cycle from the port models, so `containment_two_ports` contains two ports in the same cycle instead. |
+| `two_triggers_one_cycle` (both) | failing test | The test sweeps a malformed eop and then a surprise link-down of port 1 across the window of a stall trigger, one cycle at a time. A malformed TLP latches containment about five cycles after its eop, later than the specification's trigger cycle, so a malformed eop one to five cycles before the earliest stall cycle gives the stall bit in TRIGGER, no offset inside the window gives both bits, and six cycles before it the STALL error kind is set although only the malformed trigger latched. A surprise link-down one cycle before the stall trigger also leaves STALL set, because the stall timer still runs a cycle after the port closed, and one cycle after the stall trigger, before dn_link_disable rises, it sets no SURPRISE_DOWN. The run stops at the first round that the model cannot settle, which is that last case, or the malformed eop two cycles into the window while the write open at the stall trigger is still logged CONTAINED (see `trigger_mid_drain`). Rounds beyond the stop can be run alone with `+sweep`, `+sweep_from` and `+sweep_to`. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
 | Log FIFO after a port closes | weakness | The switch writes the PORT_CLOSED records of a closing port in an order the specification leaves open, so the model stops comparing a log's FIFO registers once two different records may have landed in either order. The record counters are still compared. |
 | Configuration write under traffic | weakness | The model accepts either value for a TLP received between a configuration write and its completion only when both values forward it, so `bus_reprogram` moves windows and bus ranges only between ports, and `random_events` reprograms them only once traffic has settled. |
 | Interrupts and configuration writes | weakness | The model applies a configuration write to the interrupt state from the cycle its request is received, and clears a port's INTx wires from its Link Disable or Secondary Bus Reset write on. A link event between such a write and its completion, or a wire of a port that loses its devices' INTx at Link Disable and gains its bridge's own INTA from the link change, can legally give messages the model does not accept, so `intx_aggregate` keeps those cases apart. The specification does not say whether Link Disable clears the wires when the write takes effect or when the link goes down. |
-| Ordering cover point | gap | No configuration-write completion of the switch passing posted TLPs was seen in the random tests. |
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | `make coverage` | target missed, not in CI | The testbench and RTL contain no SystemVerilog cover points, so the cover-point part of the target is missed and `make coverage` ends with a failure, although lines and branches are above 90 percent (see measured results). The figures count the 16 known failing runs, which end at their failed check and still write their coverage. From an empty compiler cache each of the two coverage builds took 440 to 520 CPU seconds, and the runs took 1,112 CPU seconds (17 minutes with two jobs on a loaded machine). The target is not in CI. |
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
