@@ -91,6 +91,7 @@ module qps_buffer
   logic                          hold_reads_q;
   logic       [    WRITER_W-1:0] reader_ptr_q;
   logic       [      NPORTS-1:0] reader_late;
+  logic       [      NPORTS-1:0] reader_waited_q;
   logic       [  QPS_BANK_W-1:0] rd_bank       [    NPORTS];
   logic       [      NPORTS-1:0] rd_grant;
   logic       [   QPS_BANKS-1:0] read_claim;
@@ -202,7 +203,8 @@ module qps_buffer
   // allocator keeps this cycle's writes, which reach the macros then, off that
   // bank. In the cycle after a writer had to wait, reads of banks that can take
   // a write are held back, so the writers keep the bank reserve and their skid
-  // bound.
+  // bound. A reader refused in the last cycle ranks first, so that two readers
+  // walking the banks in step cannot make one of them wait twice in a row.
   always_comb begin
     read_claim = '0;
     for (int r = 0; r < NPORTS; r++) begin
@@ -213,9 +215,11 @@ module qps_buffer
       rd_grant[r] = running_q && line_rd_req[r].valid && !(hold_reads_q && eligible[rd_bank[r]]);
       for (int v = 0; v < NPORTS; v++) begin
         if (v != r && line_rd_req[v].valid && rd_bank[v] == rd_bank[r]
+            && ((reader_waited_q[v] && !reader_waited_q[r])
+            || ((reader_waited_q[v] == reader_waited_q[r])
             && ((WIDE_READER[v] && !WIDE_READER[r]) || ((WIDE_READER[v] == WIDE_READER[r])
             && ((reader_late[v] && !reader_late[r])
-            || ((v < r) && (reader_late[v] == reader_late[r])))))) begin
+            || ((v < r) && (reader_late[v] == reader_late[r])))))))) begin
           rd_grant[r] = 1'b0;
         end
       end
@@ -244,6 +248,7 @@ module qps_buffer
       running_q <= 1'b0;
       hold_reads_q <= 1'b0;
       reader_ptr_q <= '0;
+      reader_waited_q <= '0;
       stage_q <= '0;
       rsp1_q <= '0;
       rsp2_q <= '0;
@@ -256,6 +261,7 @@ module qps_buffer
       running_q <= 1'b1;
       hold_reads_q <= |(pending & ~place);
       reader_ptr_q <= (reader_ptr_q == WRITER_W'(NPORTS - 1)) ? '0 : reader_ptr_q + 1'b1;
+      for (int r = 0; r < NPORTS; r++) reader_waited_q[r] <= line_rd_req[r].valid && !rd_grant[r];
       stage_q <= rd_grant;
       rsp1_q <= stage_q;
       rsp2_q <= rsp1_q;

@@ -80,6 +80,8 @@ module qps_tb_buffer_env
   int                         pressure_cycle;
   int                         reset_end;
   int                         reads_refused;
+  int                         reads_refused_twice;
+  bit                         refused_last                [NPORTS];
   int                         reads_granted;
 
   // Pool model
@@ -231,20 +233,35 @@ module qps_tb_buffer_env
     if (offer_data[w].size() > 0 && cycle - offer_cycle[w][0] >= DONE_LATENCY) pressure_cycle = cycle;
 
     // A read is refused only for an earlier reader of its bank or a waiting writer
+    // A reader refused twice in a row must have met a rival that was also refused
+    // in the cycle before.
     for (int r = 0; r < NPORTS; r++) begin
       bit rival = 1'b0;
+      bit waited_rival = 1'b0;
       if (!read_active[r]) continue;
       if (line_rd_gnt[r]) begin
         reads_granted++;
         continue;
       end
       reads_refused++;
-      for (int v = 0; v < NPORTS; v++)
-      if (v != r && read_active[v] && bank_of(read_line[v]) == bank_of(read_line[r])) rival = 1'b1;
+      for (int v = 0; v < NPORTS; v++) begin
+        if (v != r && read_active[v] && bank_of(read_line[v]) == bank_of(read_line[r])) begin
+          rival = 1'b1;
+          if (refused_last[v]) waited_rival = 1'b1;
+        end
+      end
       check(rival || cycle - pressure_cycle <= PRESSURE_WINDOW || cycle - reset_end <= 1, $sformatf(
             "reader %0d refused on bank %0d with no rival reader and no waiting writer", r,
             bank_of(read_line[r])));
+      if (refused_last[r]) begin
+        reads_refused_twice++;
+        check(waited_rival || cycle - pressure_cycle <= PRESSURE_WINDOW || cycle - reset_end <= 1,
+              $sformatf(
+              "reader %0d refused twice in a row on bank %0d with no rival refused before it",
+              r, bank_of(read_line[r])));
+      end
     end
+    for (int r = 0; r < NPORTS; r++) refused_last[r] = read_active[r] && !line_rd_gnt[r];
 
     // Reads return the written data QPS_BUF_RD_LAT cycles after the grant
     for (int r = 0; r < NPORTS; r++) begin
@@ -491,6 +508,8 @@ module qps_tb_buffer_env
     pressure_cycle = -100;
     reset_end = -100;
     reads_refused = 0;
+    reads_refused_twice = 0;
+    for (int r = 0; r < NPORTS; r++) refused_last[r] = 1'b0;
     reads_granted = 0;
     pool_band_cycles = 0;
     free_only_target = 0;
@@ -571,7 +590,8 @@ module qps_tb_buffer_env
     $display(
         "[%s] done at cycle %0d, longest wait for a line %0d cycles, at most %0d lines waiting at one writer",
         NAME, cycle, max_done_wait, max_waiting);
-    $display("[%s] %0d reads granted, %0d read cycles refused", NAME, reads_granted, reads_refused);
+    $display("[%s] %0d reads granted, %0d read cycles refused, %0d of them twice in a row", NAME,
+             reads_granted, reads_refused, reads_refused_twice);
     finished = 1;
   end
 
