@@ -287,9 +287,16 @@ allocator pairs the skid heads with eligible banks from registered state, so a
 line placed in cycle t is in the bank's write register in t+1 and in the macro
 in t+2. ``line_wr_done`` reports the line in t+1.
 
-A read request presented in cycle t is granted in t unless an earlier reader
-in the rotating order asks for the same bank. The grant is registered, the
-read reaches the macro in t+2, and the data leaves in t+3. Because the macro
+A read request presented in cycle t is granted in t unless a reader ranked
+before it asks for the same bank. Readers refused in t - 1 rank first, then
+the readers of x8 ports, and ties go by a rotating order. The allocator
+rotates its bank order every cycle, so the lines of TLPs written in the same
+cycles sit in neighbouring banks, and egresses that read them at one line per
+cycle walk the banks in step. A refused reader would then often meet the next
+reader of the same walk on the same bank. With the first rule a read waits
+more than one cycle only when two readers refused in t - 1 ask for one bank,
+or in the cycle after a writer waited. The grant is registered, the read
+reaches the macro in t+2, and the data leaves in t+3. Because the macro
 cycle of a read granted in t is the macro cycle of a write placed in t, the
 allocator sees only the eligible banks that no read claims in t, so reads
 never lose their bank to a write. To keep the writers' bound, a cycle in which
@@ -375,8 +382,8 @@ bits of every unit.
    * - Egress line buffers
      - 14,336 bits (8 lines upstream, 5 lines on each of four x4 ports)
      - 12,288 bits (3 x 8 lines)
-     - The six-cycle read loop of the egress pipeline below, with two more
-       lines on an x8 port that fill while transmit ready is low. An x4 port
+     - The six-cycle read loop of the egress pipeline below, with the two
+       lines of margin that an x8 port holds back at the sop. An x4 port
        takes a line every second cycle, so three lines cover its loop.
    * - Egress path FIFOs
      - 15,963 bits
@@ -434,18 +441,26 @@ and from cycle u in which a later line is first listed.
      - u+7
 
 A line listed after the start therefore reaches the beat stage two cycles
-sooner than the first one. The read loop, from the issue of a read to the
-reuse of its line buffer slot, is six cycles. An x8 egress holds eight lines,
-six to keep one beat per cycle and two that fill while transmit ready is low,
-and an x4 egress, which takes a line every second cycle, holds five.
+sooner than the first one. The table gives the earliest cycles. The sop beat
+is loaded only once min(n, S) lines of the TLP are in the line buffer, where
+n is its line count and S is 3 on an x8 egress and 2 on an x4 egress, so a
+TLP whose first lines are written at the start leaves S - 1 cycles later than
+the table shows.
 
 An egress reads at most one line per cycle, which is also the rate at which
-an x8 port consumes them. A read that waits for its bank (for an earlier
-reader of the same bank, or in the cycle after a writer waited) is made up
-only by the lines buffered during cycles with transmit ready low, so a TLP
-that an x8 egress sends from buffered lines right after an idle period can
-still pause for a cycle. The known issues of the README list the runs that
-show it.
+an x8 port consumes them, and a read that waits for its bank (for an earlier
+reader of the same bank, or in the cycle after a writer waited) is never made
+up while transmit ready stays high. The S - 1 lines held back at the sop are
+the margin for such waits, so an x8 egress keeps the beats of one TLP back to
+back through two waiting reads. An x4 egress takes a line every second cycle
+and gains a cycle of margin with every line it sends, so one line held back
+covers it. A TLP that follows another without an idle cycle starts with the
+lines read ahead during the one before it, which are at least as many.
+
+The read loop, from the issue of a read to the reuse of its line buffer slot,
+is six cycles, and the margin keeps two more lines in it on an x8 egress. An
+x8 egress holds eight lines, which is what one beat per cycle with that
+margin needs, and an x4 egress holds five.
 
 Start rule
 ~~~~~~~~~~
@@ -456,10 +471,11 @@ valid drops between its sop and eop. Let P be the source's cycles per line,
 p the egress cycles per line (1 on an x8 port, 2 on an x4 port), n the lines
 of the TLP and m the lines still missing at the threshold. The last line is
 listed about m P cycles after the threshold and is needed by beat (n - 1) p,
-so by the table above no beat waits while m P <= (n - 1) p + 2. The egress
-allows m = floor(((n - 1) p + 1) r / 256), where r = 256 / P is the line rate
-in 1/256 line per cycle, and keeps one cycle for a line whose write or read
-waits and for the rounding of beat arrival to whole cycles.
+so by the table above, and with the sop held back by min(n, S) - 1 cycles,
+no beat waits while m P <= (n - 1) p + 1 + min(n, S). The egress allows
+m = floor(((n - 1) p + min(n, S)) r / 256), where r = 256 / P is the line
+rate in 1/256 line per cycle, and keeps one cycle for a line whose write or
+read waits and for the rounding of beat arrival to whole cycles.
 
 The rate r is the negotiated width times a figure for the negotiated speed:
 1, 3, 6, 13 and 27 for 2.5, 5, 8, 16 and 32 GT/s, which is the line rate of
@@ -476,19 +492,22 @@ speed or width within three cycles. A TLP also starts once its tail is good.
    * - Source into egress
      - k(n) for n = 1 to 9
    * - Gen5 x4 into x8
-     - 1, 2, 2, 3, 3, 4, 5, 5, 6
+     - 1, 1, 1, 2, 3, 3, 4, 4, 5
    * - Gen5 x8 into x8
-     - 1, 1, 1, 1, 1, 1, 2, 2, 2
+     - 1 for every n
    * - Gen5 x8 into x4
      - 1 for every n
    * - Gen4 x4 into x8
-     - 1, 2, 3, 4, 4, 5, 6, 7, 8
-   * - Gen3 or slower x4 into x8
+     - 1, 2, 2, 3, 4, 5, 6, 6, 7
+   * - Gen3 x4 into x8
+     - 1, 2, 3, 4, 5, 6, 7, 8, 8
+   * - Gen2 or slower x4 into x8
      - n
 
 A 512-byte write with a 4-dword header and a digest from a Gen5 x4 drive has 9
-lines and 9 beats at the x8 upstream port, so it starts with 6 lines written.
+lines and 9 beats at the x8 upstream port, so it starts with 5 lines written.
 Counting each line as two beats that arrive at 0.856 beats per cycle at the
-latest, its last 3 lines arrive within 8 cycles of the threshold, two cycles
-before they are needed. The rule adds latency only on the paths from a slower
-source.
+latest, its last 4 lines are listed within 10 cycles of the threshold and
+reach the line buffer by cycle 16, while the sop, held until line 2 is in the
+line buffer, is loaded in cycle 10 and beat 8 in cycle 18. The rule adds
+latency only on the paths from a slower source.

@@ -94,6 +94,7 @@ module qps_egress_fetch
   localparam int unsigned BEAT_SHIFT = $clog2(BEAT_DWORDS);
   localparam int unsigned BEAT_CNT_W = 5;
   localparam int unsigned LB_COUNT_W = $clog2(LINE_BUF + 1);
+  localparam int unsigned SOP_LINES = qps_sop_lines(WIDTH);
   localparam logic [QPS_PORT_W-1:0] GEN_LOG_PORT = '1;
 
   typedef struct packed {
@@ -421,6 +422,8 @@ module qps_egress_fetch
     logic need_line;
     logic line_ok;
     logic tail_ok;
+    logic [QPS_LCOUNT_W-1:0] sop_lines;
+    logic primed;
     logic bad;
     bc = ctx[build_ctx];
     chunk = (WIDTH == QPS_LINE_BITS) ? beat_idx : (beat_idx >> 1);
@@ -429,6 +432,11 @@ module qps_egress_fetch
     line_ok = !need_line || (!lb_empty && lb_head.ctx == build_ctx);
     tail_ok = !last || (bc.tail_seen && bc.state == QPS_TAIL_GOOD);
     bad = bc.tail_seen && bad_state(bc.state);
+
+    // Hold the sop until the first lines are buffered, so that a line read that
+    // waits for its bank later in the TLP does not leave a beat without data
+    sop_lines = (32'(bc.token.lines) < SOP_LINES) ? bc.token.lines : QPS_LCOUNT_W'(SOP_LINES);
+    primed = beat_idx != '0 || 32'(lb_count) >= 32'(sop_lines);
 
     beat_load = 1'b0;
     beat_sop = beat_idx == '0;
@@ -464,7 +472,7 @@ module qps_egress_fetch
         beat_dwords = QPS_DWORDS_W'(BEAT_DWORDS);
       end
     end else if (open && build_exists && bc.hdr_valid && !bc.done && !bad && line_ok && tail_ok
-                 && beat_ready && (beat_idx != '0 || link_up)) begin
+                 && primed && beat_ready && (beat_idx != '0 || link_up)) begin
       // No TLP starts in the cycle the link falls, before the port closes,
       // because a hot reset could cut it before its nullified eop
       beat_load = 1'b1;

@@ -56,7 +56,7 @@ module qps_egress_sched
 
   localparam int unsigned RATE_W = 9;
   localparam int unsigned LINE_PACE = QPS_LINE_BITS / qps_port_width(CFG, PORT);
-  localparam int unsigned START_SLACK = 1;
+  localparam int unsigned SOP_LINES = qps_sop_lines(qps_port_width(CFG, PORT));
 
   // Credit comparison of the specification
   function automatic logic hdr_fits(logic [7:0] limit, logic [7:0] consumed, logic [7:0] need);
@@ -122,10 +122,13 @@ module qps_egress_sched
   end
 
   // Start thresholds of each source, two register stages from the link state
-  // A TLP of n lines may start with floor(((n - 1) * LINE_PACE + START_SLACK) * rate / 256)
+  // A TLP of n lines may start with
+  // floor(((n - 1) * LINE_PACE + min(n, SOP_LINES)) * rate / 256)
   // of them missing. The egress takes a line every LINE_PACE cycles, and a line
   // listed after the start reaches the beat stage two cycles sooner than the
-  // first one, of which one cycle is kept for a write or read that waits.
+  // first one, of which one cycle is kept for a write or read that waits. The
+  // sop also waits for min(n, SOP_LINES) lines, which arrive at most one per
+  // cycle, and that adds min(n, SOP_LINES) - 1 cycles.
   logic [RATE_W-1:0] rate_q[NPORTS];
   logic [QPS_MAX_TLP_LINES:1][QPS_LCOUNT_W-1:0] start_lines[NPORTS];
 
@@ -140,7 +143,8 @@ module qps_egress_sched
         for (int n = 1; n <= QPS_MAX_TLP_LINES; n++) begin
           logic [RATE_W+4:0] span;
           logic [RATE_W+4:0] missing;
-          span = (RATE_W + 5)'((n - 1) * LINE_PACE + START_SLACK) * (RATE_W + 5)'(rate_q[s]);
+          span = (RATE_W + 5)'((n - 1) * LINE_PACE + ((n < SOP_LINES) ? n : SOP_LINES))
+              * (RATE_W + 5)'(rate_q[s]);
           missing = span >> 8;
           if (missing >= (RATE_W + 5)'(n - 1)) start_lines[s][n] <= QPS_LCOUNT_W'(1);
           else start_lines[s][n] <= QPS_LCOUNT_W'(n) - QPS_LCOUNT_W'(missing);

@@ -419,6 +419,13 @@ package qps_pkg;
     return (port == 0) ? 512 : cfg.down_width;
   endfunction
 
+  // Lines an egress of the given beat width buffers before the sop of a TLP
+  // The margin covers line reads that wait for their bank, because an egress
+  // reads at most one line per cycle and an x8 port sends one line per beat.
+  function automatic int unsigned qps_sop_lines(int unsigned width);
+    return (width == QPS_LINE_BITS) ? 3 : 2;
+  endfunction
+
   function automatic qps_fc_t qps_port_credits(qps_cfg_t cfg, int unsigned port);
     return (port == 0) ? cfg.up_credits : cfg.down_credits;
   endfunction

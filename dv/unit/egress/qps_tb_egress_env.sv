@@ -26,6 +26,7 @@ module qps_tb_egress_env
   localparam int unsigned BAD_RELEASE_CYCLES = 40;
   localparam real SHARE_TOLERANCE = 0.05;
   localparam int unsigned SHARE_WINDOW = 600;
+  localparam int unsigned BANK_WAITS = (WIDTH == QPS_LINE_BITS) ? 2 : 1;
 
   // DUT
   logic                                 rst_n;
@@ -144,6 +145,8 @@ module qps_tb_egress_env
   bit                 t_cfg_write    [       MAXT];
   bit                 t_rate         [       MAXT];
   bit                 t_gap          [       MAXT];
+  int                 t_waits        [       MAXT];
+  bit                 t_buffered     [       MAXT];
   longint             t_enq_cycle    [       MAXT];
   bit                 t_intx         [       MAXT];
   bit                 t_evt          [       MAXT];
@@ -231,6 +234,8 @@ module qps_tb_egress_env
   bit          src_on         [NSRC];
   int          fixed_payload;
   bit          rate_on;
+  bit          wait_on;
+  int          wait_line;
   bit          share_on;
   int          share_count    [NSRC];
   int          share_total;
@@ -488,6 +493,8 @@ module qps_tb_egress_env
     t_pop_cycle[id] = -1;
     t_rate[id] = rate_on;
     t_gap[id] = 1'b0;
+    t_waits[id] = -1;
+    t_buffered[id] = 1'b0;
     take_lines(id);
     entry_tlp[s][entry] = id;
     outstanding[s][c]++;
@@ -568,6 +575,21 @@ module qps_tb_egress_env
     tx_tlp = -1;
     tx_dw = 0;
     reset_credits();
+  endfunction
+
+  // Refuse a line read for one cycle, as a bank taken by another reader does
+  // A TLP whose tail is good at its first line read takes BANK_WAITS refusals
+  // at random lines, and the read of a refused line is granted in the next cycle.
+  function automatic bit bank_wait(int line);
+    int id = line_owner[line];
+    if (id < 0 || line == wait_line) return 1'b0;
+    if (t_waits[id] < 0) begin
+      t_buffered[id] = t_final[id] && t_state[id] == QPS_TAIL_GOOD;
+      t_waits[id] = t_buffered[id] ? BANK_WAITS : 0;
+    end
+    if (t_waits[id] == 0 || $urandom_range(2) != 0) return 1'b0;
+    t_waits[id]--;
+    return 1'b1;
   endfunction
 
   // One cycle of every model, at the falling edge
@@ -882,8 +904,11 @@ module qps_tb_egress_env
     end
     line_due[0] = 1'b0;
     line_rd_gnt = 1'b0;
-    if (line_rd_req.valid && $urandom_range(99) < line_grant_percent) begin
+    if (line_rd_req.valid && wait_on && bank_wait(int'(line_rd_req.line))) begin
+      wait_line = int'(line_rd_req.line);
+    end else if (line_rd_req.valid && $urandom_range(99) < line_grant_percent) begin
       int id = line_owner[line_rd_req.line];
+      wait_line = -1;
       check(id >= 0 && t_in_dut[id], $sformatf("read of line %0d not held", line_rd_req.line));
       line_rd_gnt = 1'b1;
       line_due[0] = 1'b1;
@@ -1134,6 +1159,84 @@ module qps_tb_egress_env
     for (int s = 0; s < NSRC; s++) src_on[s] = 1'b1;
   endtask
 
+  // One header credit per class, so that TLPs start from an idle egress with all
+  // their lines written, and line reads that wait for their bank
+  // The sources keep their rates and send prompt tails, as in the rate window.
+  task automatic bank_wait_window(int window);
+    int first;
+    int started;
+    int buffered;
+    int waited;
+    int gapped;
+    int guard;
+    bit settled;
+    $display("egress %s port %0d: bank wait window of %0d cycles", NAME, PORT, window);
+
+    // Settle, then leave each class one header credit
+    generate_on = 1'b0;
+    guard = 0;
+    do begin
+      tick();
+      guard++;
+      settled = 1'b1;
+      for (int id = 0; id < t_count; id++) if (!t_src_done[id]) settled = 1'b0;
+    end while (!(settled && !tx_valid) && guard < 20000);
+    check(settled, "bank wait window did not start from an idle egress");
+    repeat (110) tick();
+    for (int c = 0; c < QPS_CLASSES; c++) begin
+      hdr_infinite[c]  = 1'b0;
+      data_infinite[c] = 1'b1;
+      hdr_limit[c] = (hdr_consumed[c] + 1) & 8'hff;
+    end
+    for (int s = 0; s < NSRC; s++) begin
+      src_on[s]  = 1'b1;
+      src_gap[s] = $urandom_range(0, 20);
+    end
+    ready_percent = 100;
+    grant_percent = 100;
+    line_grant_percent = 100;
+    wait_line = -1;
+    wait_on = 1'b1;
+    rate_on = 1'b1;
+    first = t_count;
+    generate_on = 1'b1;
+    repeat (window) tick();
+    generate_on = 1'b0;
+    guard = 0;
+    do begin
+      tick();
+      guard++;
+      settled = 1'b1;
+      for (int id = first; id < t_count; id++) if (!t_src_done[id]) settled = 1'b0;
+    end while (!settled && guard < 20000);
+    wait_on = 1'b0;
+    rate_on = 1'b0;
+    check(settled, "bank wait window did not drain");
+
+    // Every started TLP kept its beats back to back
+    started = 0;
+    buffered = 0;
+    waited = 0;
+    gapped = 0;
+    for (int id = first; id < t_count; id++) begin
+      if (!t_sop[id]) continue;
+      started++;
+      if (t_buffered[id]) buffered++;
+      if (t_buffered[id] && t_waits[id] == 0) waited++;
+      if (t_gap[id]) begin
+        gapped++;
+        if (gapped <= 5)
+          check(1'b0, $sformatf("TLP %0d (source %0d, %0d lines, tail good at its first read %0d, %0d waits left) paused inside",
+                                id, t_src[id], t_nlines[id], t_buffered[id], t_waits[id]));
+      end
+    end
+    $display("egress %s port %0d: bank wait window sent %0d TLPs, %0d from written lines, %0d with %0d waiting reads, %0d paused",
+             NAME, PORT, started, buffered, waited, BANK_WAITS, gapped);
+    check(waited >= 20, $sformatf("bank wait window gave %0d TLPs their waiting reads", waited));
+    check(gapped == 0, $sformatf("%0d TLPs paused in the bank wait window", gapped));
+    for (int c = 0; c < QPS_CLASSES; c++) hdr_infinite[c] = 1'b1;
+  endtask
+
   // Sources at their link rates, everything else at full speed: no TLP may pause
   task automatic rate_window(int window);
     int first;
@@ -1239,6 +1342,8 @@ module qps_tb_egress_env
     lines_free = QPS_LINES;
     fixed_payload = 0;
     rate_on = 1'b0;
+    wait_on = 1'b0;
+    wait_line = -1;
     share_on = 1'b0;
     share_total = 0;
     share_starts_full = 0;
@@ -1469,6 +1574,7 @@ module qps_tb_egress_env
     end
 
     rate_window(3000);
+    bank_wait_window(6000);
 
     final_checks();
     check(stall_seen, "stall timer never fired");

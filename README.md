@@ -209,7 +209,7 @@ bounded, and the run ends normally.
 | Upstream egress throughput, four drives returning 512-byte completions to 4 KB reads, 20,000 cycles | at least 48 bytes per cycle | 54.0 bytes per cycle (storage build, test `throughput`) | `make test` |
 | The same with the shared pool held by the idle upstream posted class | at least 48 bytes per cycle | 54.0 bytes per cycle (test `throughput_pool_drained`) | `make test` |
 | Upstream posted data credits grown into the pool while the drives hold their credits | above the minimum of 256 | 572, with 128 lines allocated, shrinking to 500 at idle (test `throughput_pool_drained`) | `make test` |
-| Idle cut-through latency, worst port pair | at most 32 cycles | 30 cycles (storage, x4 to x8), 20 cycles (accelerator), test `latency` | `make test` |
+| Idle cut-through latency, worst port pair | at most 32 cycles | 30 cycles (storage, x4 to x8), 21 cycles (accelerator), test `latency` | `make test` |
 | Last completion owed after a stall trigger | at most 256 cycles | 43 cycles (test `stall_trigger`, both builds) | `make test` |
 | Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 10 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds) | `make test` |
 | Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 61 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds) | `make test` |
@@ -232,11 +232,10 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Transmit gaps: `random`, `random_events` (accelerator, seeds 1 to 3), `credit_wrap`, `reset_mid_traffic`, `reset` seed 2, `line_accounting`, `release_holding`, `hot_reset_mid_traffic` (accelerator), `random` seed 3 (storage) | failing test | An egress reads one line per cycle, which is the rate at which an x8 port takes them, so when a line read waits for an earlier reader of its bank, or in the cycle after a writer waited, a TLP sent from buffered lines pauses for a cycle unless transmit ready had dropped before. The accelerator runs `reset` seed 2, `line_accounting`, `release_holding` and `hot_reset_mid_traffic` passed before line reads were claimed a cycle ahead of their bank, so that change, which removed the pauses of the x4-to-x8 and slow-drive paths and of the throughput tests, made these short x8-to-x8 TLPs worse. They were not traced one by one. Holding the sop beat until two or three lines are buffered removed most of these pauses in a trial but broke the egress unit testbench, so it is not in the RTL. |
 | Egress start after a bad release | suspected fault | On the tree before the merge of the INTx and read-claim changes, with the egress unit testbench of that time, seed 1 showed the storage upstream egress present the sop of a TLP (919) in cycle 4,098 as a new beat, after the previous beat was accepted, while it had released that TLP as bad in cycle 4,097. The specification allows the sop of a bad TLP only if the egress had presented it before the tail turned bad, and the unit testbench now checks exactly that. The fetch stage is unchanged by the merge, so the fault may remain although seeds 1 to 7 of the egress unit testbench pass on the current tree. How the released context reaches the build stage has not been isolated. |
 | Unit testbench `egress`, seed 31 | weakness | Outside the suite's seeds, the storage upstream egress does not report drained within 5,000 cycles of a close, so the testbench flags that the port did not drain. At the time-out the egress was still popping and unwinding, and 26 TLPs, most of them from the generator source, were queued toward the closed port, because the sources keep enqueuing while it is closed. Whether the unwind rate of one context after each header read is too slow for the containment bound, or the stimulus simply never lets the queue empty, has not been isolated. |
 | Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until they are disposed of. A run of such TLPs faster than their disposal, while the partner uses every credit, could leave a TLP within credits without an entry, and it would be dropped as OVERFLOW. No test sends such a run. This follows from the cause of the former seed 2 failure of the ingress unit testbench, where three nullified posted TLPs held entries at once. |
-| `random_events` (storage seed 2) | failing test | After the drain, bridge 1 reads QPS_LOG_FULL_DROPS and its UNEXPECTED_CPL record counter one lower than the model predicts. Not isolated between model and RTL. The accelerator seeds fail on transmit gaps only (see above), and the storage seeds 1 and 3 pass. A TLP that follows a malformed or overflowing TLP is now dropped as CONTAINED from the trigger cycle, because the ingress closes itself on its own trigger. |
+| `random_events` (storage seed 3) | failing test | After the drain, bridge 2 reads QPS_LOG_FULL_DROPS and its CONTAINED record counter one higher than the model predicts. Not isolated between model and RTL. CONTAINED records are written by the ingress. The run began to fail when the egress started holding the sop for its first lines, which moved the timing of the run. Seed 2 showed a similar one-record difference before (bridge 1, UNEXPECTED_CPL, one lower) and passes since, so the underlying difference is likely still present. The accelerator seeds and the storage seeds 1 and 2 pass. A TLP that follows a malformed or overflowing TLP is now dropped as CONTAINED from the trigger cycle, because the ingress closes itself on its own trigger. |
 | `trigger_mid_drain` (both) | failing test | A TLP that is being received when a stall trigger contains its port is logged as CONTAINED. When the containment's link-down cuts it, the specification makes it nullified without a record, and when its malformed tail arrives while the port is contained, it must be dropped as MALFORMED. |
 | Two triggers in one cycle on one port | not tested | Distinct triggers of one port cannot be aligned to one cycle from the port models, so `containment_two_ports` contains two ports in the same cycle instead. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
@@ -252,4 +251,4 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Reset of egress data registers | partial | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs. The egress fetch stage still resets its context records, its line-read pipeline and the fields of its release, answer and record outputs. |
 | CI time on two cores | not measured | `bash .ci/run` took 1,075 s on 8 cores (lint, elab and test 599 s). It used 117 minutes of CPU, so on a two-core machine it would take about an hour, over the thirty minutes of the whole run and the ten of lint, test and elab. |
 | Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The top-level model decides forward or answer from the link state when a TLP is received and does not yet accept both outcomes near a link-up, as the specification allows. |
-| Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof. A reader's wait for a bank is not bounded by a proof either, because x4 readers give way to the x8 reader and reads of eligible banks give way in the cycle after a writer waited. |
+| Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof. A reader's wait for a bank is not bounded by a proof either. A reader refused in one cycle ranks first in the next, but two such readers can still meet on one bank, and reads of eligible banks give way in the cycle after a writer waited. An x8 egress keeps its beats back to back through two waiting reads of one TLP and pauses at a third, as the accelerator `random` run on seed 2 did before a refused reader ranked first. |
