@@ -77,6 +77,26 @@ module qps_ingress_credit
   logic [QPS_CLASSES-1:0][DATA_W-1:0] size_next;
   logic at_minimum;
 
+  // Register the returns
+  // Returns are taken one cycle late, because the store's return sums come from
+  // its disposal cursors through an entry mux and do not fit in one cycle with
+  // the shrink decision and the allocation adders.
+  logic [QPS_CLASSES-1:0][ RET_HDR_W-1:0] returned_hdr;
+  logic [QPS_CLASSES-1:0][RET_DATA_W-1:0] returned_data;
+  logic return_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      returned_hdr  <= '0;
+      returned_data <= '0;
+    end else begin
+      returned_hdr  <= return_hdr;
+      returned_data <= return_data;
+    end
+  end
+
+  assign return_pending = returned_hdr != '0 || returned_data != '0;
+
   // Choose a pool request
   always_comb begin
     at_minimum = 1'b1;
@@ -90,7 +110,7 @@ module qps_ingress_credit
     for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
       if (fc_valid) begin
         want_shrink[c] = pool_low && size[c] >= min_data(c) + DATA_W'(STEP) &&
-            return_data[c] >= RET_DATA_W'(STEP);
+            returned_data[c] >= RET_DATA_W'(STEP);
         want_grow[c] = !pool_low && size[c] + DATA_W'(STEP) <= max_data(c) &&
             (USE_W + 1)'(data_in_use[c]) + (USE_W + 1)'(grow_slack[c]) > (USE_W + 1)'(size[c]);
       end else begin
@@ -133,19 +153,20 @@ module qps_ingress_credit
       grow_cls <= QPS_CLS_P;
       pool_req <= '0;
     end else begin
-      fc_valid <= fc_enable && store_ready && (fc_valid || at_minimum);
+      // Hold off the start while a return is registered, so that it is not added to the initial credits
+      fc_valid <= fc_enable && store_ready && (fc_valid || at_minimum && !return_pending);
 
       for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
         size[c] <= size_next[c];
         data_in_use[c] <= data_in_use[c] + (counted[c] ? USE_W'(count_data) : '0)
-            - USE_W'(return_data[c]);
-        hdr_in_use[c] <= hdr_in_use[c] + HDR_W'(counted[c]) - HDR_W'(return_hdr[c]);
+            - USE_W'(returned_data[c]);
+        hdr_in_use[c] <= hdr_in_use[c] + HDR_W'(counted[c]) - HDR_W'(returned_hdr[c]);
         if (!fc_valid) begin
           hdr_alloc[c]  <= hdr_init(c);
           data_alloc[c] <= size_next[c];
         end else begin
-          hdr_alloc[c] <= hdr_alloc[c] + HDR_W'(return_hdr[c]);
-          data_alloc[c] <= data_alloc[c] + DATA_W'(return_data[c])
+          hdr_alloc[c] <= hdr_alloc[c] + HDR_W'(returned_hdr[c]);
+          data_alloc[c] <= data_alloc[c] + DATA_W'(returned_data[c])
               - (withhold[c] ? DATA_W'(STEP) : '0) + (granted[c] ? DATA_W'(STEP) : '0);
         end
       end
