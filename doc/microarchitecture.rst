@@ -108,10 +108,12 @@ Release
 A reader that ends with an entry sends ``release_out`` once, naming the
 store, the entry, ``freed`` (the lines it freed, always the first
 ``freed`` lines in order) and ``abandoned`` (it ended before it saw a final
-state). The store counts releases against the readers of the entry, frees
-the remaining lines at one per cycle when the last reader has released and
-the tail is final, frees the entry, and returns credits if the TLP was
-counted. A store can take a release from every reader in one cycle.
+state). The store counts releases against the readers of the entry. When the
+last reader has released and the tail is final, the store frees the entry at
+once if no lines remain. Otherwise it reads the entry's line list, frees the
+entry, and then frees the remaining lines at one per cycle. The credits of a
+counted TLP are returned after its last line. A store can take a release from
+every reader in one cycle.
 
 A request answered by the switch has the generator as its only reader. The
 generator releases the request entry when the egress has released the
@@ -243,6 +245,14 @@ stage 5 takes no entry and no line, because it would hold an entry beyond the
 credits until its disposal. A nullified TLP of up to five beats without
 gaps is therefore never stored.
 
+A longer nullified TLP holds its entry only until the store has read the
+entry's line list. The slow disposal has two stages. The fetch stage picks the
+lowest ready entry, reads it through the read arbiter, captures the line list
+and frees the entry, and the drain stage frees the remaining lines at one per
+cycle and then returns the credits. The fetch of the next entry overlaps the
+line frees of the last one, so a run of nullified TLPs is disposed of as fast
+as it arrives while no reader contends for the read port.
+
 Containment on a receive trigger
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -278,6 +288,11 @@ Shrinks take priority over grows. A shrink is issued only in a cycle with a
 return of at least one step to that class, and that step is taken off the
 return before fc_adv is raised, so fc_adv never moves backward. The thresholds
 are those of the interface specification (Credits and buffer).
+
+Returns from the store and from dropped TLPs are registered before they reach
+the counters, which delays every rise of fc_adv by one cycle. fc_valid does
+not rise while a registered return is pending, because that return belongs to
+the credits before the restart.
 
 Shared buffer
 -------------

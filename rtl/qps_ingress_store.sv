@@ -144,15 +144,14 @@ module qps_ingress_store
   logic slow_pick;
   logic [QPS_ENTRY_W-1:0] slow_entry;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     SLOW_IDLE,
     SLOW_READ,
-    SLOW_WAIT,
-    SLOW_FREE,
-    SLOW_DONE
+    SLOW_WAIT
   } slow_state_e;
 
   slow_state_e slow_state;
+  logic fetch_room;
 
   always_comb begin
     for (int unsigned e = 0; e < NENT; e++) begin
@@ -169,7 +168,7 @@ module qps_ingress_store
         fast_pick  = 1'b1;
         fast_entry = QPS_ENTRY_W'(e);
       end
-      if (ready_map[e] && !fast_map[e] && slow_state == SLOW_IDLE) begin
+      if (ready_map[e] && !fast_map[e] && slow_state == SLOW_IDLE && fetch_room) begin
         slow_pick  = 1'b1;
         slow_entry = QPS_ENTRY_W'(e);
       end
@@ -299,31 +298,30 @@ module qps_ingress_store
     hdr_rd_rsp.lines = rsp_lines;
   end
 
-  // Slow disposal: read the entry, free the remaining lines, log a closed port
-  logic [QPS_LCOUNT_W-1:0] slow_next;
-  logic [QPS_LCOUNT_W-1:0] slow_count;
-  logic slow_log;
-  logic [QPS_PORT_W-1:0] slow_port;
+  // Slow disposal, fetch stage: read the entry and capture what its disposal needs
+  // The entry is freed as soon as it is captured, and its credits are returned by the drain
+  // stage. A run of nullified TLPs therefore holds entries only until they are read, and the
+  // fetch of the next entry overlaps the line frees of the last one.
+  logic slow_capture;
   logic [QPS_PORT_W-1:0] abandon_port[NENT];
-  logic slow_free;
-  logic slow_done;
-  logic [QPS_MAX_TLP_LINES-1:0][QPS_LINE_W-1:0] line_ram_hold;
+  logic fetched_full;
+  logic [QPS_LCOUNT_W-1:0] fetched_next;
+  logic [QPS_LCOUNT_W-1:0] fetched_count;
+  logic fetched_log;
+  logic [QPS_PORT_W-1:0] fetched_port;
+  logic [QPS_HDR_BITS-1:0] fetched_hdr;
+  logic [QPS_MAX_TLP_LINES-1:0][QPS_LINE_W-1:0] fetched_lines;
+  logic fetched_counted;
+  qps_class_e fetched_cls;
+  logic [QPS_DCRED_W-1:0] fetched_credits;
 
-  assign slow_free = slow_state == SLOW_FREE && slow_next < slow_count;
-  assign slow_done = slow_state == SLOW_DONE;
-  assign closed_valid = slow_state == SLOW_FREE && slow_log;
-  assign closed_port = slow_port;
+  assign slow_capture = slow_state == SLOW_WAIT && slow_rsp;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slow_state <= SLOW_IDLE;
       slow_cur   <= '0;
-      slow_next  <= '0;
-      slow_count <= '0;
-      slow_log   <= 1'b0;
-      line_free  <= '0;
     end else begin
-      line_free.valid <= 1'b0;
       case (slow_state)
         SLOW_IDLE: begin
           if (slow_pick) begin
@@ -335,34 +333,93 @@ module qps_ingress_store
           if (arb_grant[DISPOSER]) slow_state <= SLOW_WAIT;
         end
         SLOW_WAIT: begin
-          if (slow_rsp) begin
-            slow_next  <= freed[ADDR_W'(slow_cur)];
-            slow_count <= line_count[ADDR_W'(slow_cur)];
-            slow_log   <= abandoned[ADDR_W'(slow_cur)] && good[ADDR_W'(slow_cur)];
-            slow_state <= SLOW_FREE;
-          end
-        end
-        SLOW_FREE: begin
-          if (slow_free) begin
-            line_free.valid <= 1'b1;
-            line_free.line <= line_ram_hold[slow_next];
-            slow_next <= slow_next + 1'b1;
-          end
-          if (closed_ready) slow_log <= 1'b0;
-          if (!slow_free && (!slow_log || closed_ready)) slow_state <= SLOW_DONE;
+          if (slow_rsp) slow_state <= SLOW_IDLE;
         end
         default: slow_state <= SLOW_IDLE;
       endcase
     end
   end
 
-  // Hold the line list, header and abandoning egress for the slow path
   always_ff @(posedge clk) begin
-    if (slow_state == SLOW_WAIT && slow_rsp) begin
-      line_ram_hold <= hdr_rd_rsp.lines.lines;
-      closed_hdr <= hdr_rd_rsp.hdr.hdr;
-      closed_hdr[0] <= hdr_rd_rsp.hdr.hdr[0] | converted[ADDR_W'(slow_cur)];
-      slow_port <= abandon_port[ADDR_W'(slow_cur)];
+    if (slow_capture) begin
+      fetched_next <= freed[ADDR_W'(slow_cur)];
+      fetched_count <= line_count[ADDR_W'(slow_cur)];
+      fetched_log <= abandoned[ADDR_W'(slow_cur)] && good[ADDR_W'(slow_cur)];
+      fetched_port <= abandon_port[ADDR_W'(slow_cur)];
+      fetched_hdr <= hdr_rd_rsp.hdr.hdr;
+      fetched_hdr[0] <= hdr_rd_rsp.hdr.hdr[0] | converted[ADDR_W'(slow_cur)];
+      fetched_lines <= hdr_rd_rsp.lines.lines;
+      fetched_counted <= counted[ADDR_W'(slow_cur)];
+      fetched_cls <= entry_class(slow_cur);
+      fetched_credits <= credits[ADDR_W'(slow_cur)];
+    end
+  end
+
+  // Slow disposal, drain stage: free the remaining lines, log a closed port, return the credits
+  logic drain_busy;
+  logic [QPS_LCOUNT_W-1:0] drain_next;
+  logic [QPS_LCOUNT_W-1:0] drain_count;
+  logic drain_log;
+  logic [QPS_MAX_TLP_LINES-1:0][QPS_LINE_W-1:0] drain_lines;
+  logic drain_counted;
+  qps_class_e drain_cls;
+  logic [QPS_DCRED_W-1:0] drain_credits;
+  logic drain_left;
+  logic drain_finish;
+  logic drain_load;
+
+  // Finish only after the record is taken, so that closed_ready does not reach the returns
+  always_comb begin
+    drain_left = drain_next < drain_count;
+    drain_finish = drain_busy && !drain_log
+        && (!drain_left || (QPS_LCOUNT_W + 1)'(drain_next) + 1'b1 == (QPS_LCOUNT_W + 1)'(drain_count));
+    drain_load = fetched_full && (!drain_busy || drain_finish);
+    fetch_room = !fetched_full || drain_load;
+  end
+
+  assign closed_valid = drain_busy && drain_log;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetched_full <= 1'b0;
+      drain_busy <= 1'b0;
+      drain_next <= '0;
+      drain_count <= '0;
+      drain_log <= 1'b0;
+      drain_counted <= 1'b0;
+      drain_cls <= QPS_CLS_P;
+      drain_credits <= '0;
+      line_free <= '0;
+    end else begin
+      if (slow_capture) fetched_full <= 1'b1;
+      else if (drain_load) fetched_full <= 1'b0;
+
+      line_free.valid <= 1'b0;
+      if (drain_busy && drain_left) begin
+        line_free.valid <= 1'b1;
+        line_free.line <= drain_lines[drain_next];
+        drain_next <= drain_next + 1'b1;
+      end
+      if (closed_ready) drain_log <= 1'b0;
+      if (drain_finish) drain_busy <= 1'b0;
+
+      if (drain_load) begin
+        drain_busy <= 1'b1;
+        drain_next <= fetched_next;
+        drain_count <= fetched_count;
+        drain_log <= fetched_log;
+        drain_counted <= fetched_counted;
+        drain_cls <= fetched_cls;
+        drain_credits <= fetched_credits;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drain_load) begin
+      drain_lines <= fetched_lines;
+      closed_hdr  <= fetched_hdr;
+      closed_port <= fetched_port;
     end
   end
 
@@ -391,9 +448,9 @@ module qps_ingress_store
         return_hdr[c]  = return_hdr[c] + 1'b1;
         return_data[c] = return_data[c] + RET_DATA_W'(credits[ADDR_W'(fast_q_entry)]);
       end
-      if (slow_done && counted[ADDR_W'(slow_cur)] && entry_class(slow_cur) == qps_class_e'(c)) begin
+      if (drain_finish && drain_counted && drain_cls == qps_class_e'(c)) begin
         return_hdr[c]  = return_hdr[c] + 1'b1;
-        return_data[c] = return_data[c] + RET_DATA_W'(credits[ADDR_W'(slow_cur)]);
+        return_data[c] = return_data[c] + RET_DATA_W'(drain_credits);
       end
     end
   end
@@ -470,7 +527,7 @@ module qps_ingress_store
               || (slow_pick && slow_entry == QPS_ENTRY_W'(e)))
             disposing[e] <= 1'b1;
           if ((fast_q && fast_q_entry == QPS_ENTRY_W'(e))
-              || (slow_done && slow_cur == QPS_ENTRY_W'(e))) begin
+              || (slow_capture && slow_cur == QPS_ENTRY_W'(e))) begin
             free_map[e]  <= 1'b1;
             tail_done[e] <= 1'b0;
             disposing[e] <= 1'b0;
@@ -482,7 +539,7 @@ module qps_ingress_store
 
   // Status
   always_comb begin
-    empty = &free_map;
+    empty = &free_map && slow_state == SLOW_IDLE && !fetched_full && !drain_busy;
     for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
       entries_in_use[c] = '0;
       for (int unsigned e = CLASS_BASE[c]; e < CLASS_END[c]; e++)
@@ -508,8 +565,10 @@ module qps_ingress_store
   assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> alloc_ok)
   else $error("qps_ingress_store: allocation without a free entry");
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(fast_q && slow_done && fast_q_entry == slow_cur))
+      !(fast_q && slow_capture && fast_q_entry == slow_cur))
   else $error("qps_ingress_store: entry disposed twice");
+  assert property (@(posedge clk) disable iff (!rst_n) slow_capture |-> !fetched_full)
+  else $error("qps_ingress_store: slow fetch captured over a held entry");
 `endif
 
 endmodule
