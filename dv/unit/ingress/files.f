@@ -1,3 +1,4 @@
++incdir+dv/unit/ingress
 rtl/qps_pkg.sv
 rtl/qps_rr_arb.sv
 rtl/qps_ram_1r1w.sv

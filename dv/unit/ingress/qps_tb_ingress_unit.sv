@@ -1234,6 +1234,8 @@ module qps_tb_ingress_unit
     if (!in_reset && rst_n) drive_cycle();
   end
 
+`include "qps_tb_ingress_nullify.svh"
+
   initial begin
     done = 1'b0;
     passed = 0;
@@ -1328,6 +1330,10 @@ module qps_tb_ingress_unit
     hold_readers  = 1'b0;
     force_forward = 1'b0;
     drain("overflow");
+
+    // Nullified writes while the posted credits are in use
+    $display("[%s] nullified run", NAME);
+    nullify_run(12);
 
     // Containment in mid-traffic
     $display("[%s] containment", NAME);
