@@ -215,11 +215,11 @@ bounded, and the run ends normally.
 | Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 61 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds) | `make test` |
 | Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues), in the `bash .ci/run` above | `make mutants` |
 | Formal proofs of the order queue (FIFOs of 2) and one buffer bank (8 rows) | every property proved or bounded as documented | 4 proofs complete, the order queue with all three classes bounded at 8 cycles, in 38 s | `make formal` |
-| Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build -5.7 ps (3 endpoints failing), accelerator build 67.8 ps; measured before the last change to `qps_egress.sv`, which splits one combinational block in two and leaves the logic as it was | `make synth` |
-| Slack of the loops named by the design review | at least 0 | scheduler 318.4 ps, bank allocation 359.5 ps, free bitmap 175.0 ps (storage); 328.5, 336.0 and 192.7 ps (accelerator) | `make synth` |
-| Cells and macros after synthesis | none given | storage 860,748 cells, 166,861 um2, 60 macros; accelerator 588,228 cells, 129,232 um2, 50 macros | `make synth` |
-| Flip-flop bits outside the macros | none given | storage 119,261, accelerator 80,450 | `make synth` |
-| Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains | `make synth` |
+| Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | not measured on this RTL (see known issues); on the RTL before the registered credit returns and the two-stage slow disposal, storage build -5.7 ps (3 endpoints failing), accelerator build 67.8 ps | `make synth` |
+| Slack of the loops named by the design review | at least 0 | on the RTL before the registered credit returns, scheduler 318.4 ps, bank allocation 359.5 ps, free bitmap 175.0 ps (storage); 328.5, 336.0 and 192.7 ps (accelerator) | `make synth` |
+| Cells and macros after synthesis | none given | on the RTL before the registered credit returns, storage 860,748 cells, 166,861 um2, 60 macros; accelerator 588,228 cells, 129,232 um2, 50 macros | `make synth` |
+| Flip-flop bits outside the macros | none given | on the RTL before the registered credit returns, storage 119,261, accelerator 80,450 | `make synth` |
+| Pins a reset synchronizer reaches | control outputs only | on the RTL before the registered credit returns, the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains | `make synth` |
 | `bash .ci/run`, 8 cores, empty compiler cache | 30 minutes for the whole run, 10 for lint, test and elab | 1,075 s for the whole run, 599 s for lint, elab and test | `bash .ci/run` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
 | Murphi live-context model | under 5 minutes | 1,018,846 states in 131 s | `make model` |
@@ -232,10 +232,10 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Transmit gaps: `random`, `random_events` (accelerator, seeds 1 to 3), `credit_wrap`, `reset_mid_traffic`, `reset` seed 2, `line_accounting`, `release_holding`, `hot_reset_mid_traffic` (accelerator), `random` seed 3 (storage) | failing test | An egress reads one line per cycle, which is the rate at which an x8 port takes them, so when a line read waits for an earlier reader of its bank, or in the cycle after a writer waited, a TLP sent from buffered lines pauses for a cycle unless transmit ready had dropped before. The accelerator runs `reset` seed 2, `line_accounting`, `release_holding` and `hot_reset_mid_traffic` passed before line reads were claimed a cycle ahead of their bank, so that change, which removed the pauses of the x4-to-x8 and slow-drive paths and of the throughput tests, made these short x8-to-x8 TLPs worse. They were not traced one by one. Holding the sop beat until two or three lines are buffered removed most of these pauses in a trial but broke the egress unit testbench, so it is not in the RTL. |
+| Transmit gaps: `random`, `random_events` (accelerator, seeds 1 to 3), `credit_wrap`, `reset_mid_traffic`, `reset` seed 2, `line_accounting`, `release_holding`, `hot_reset_mid_traffic` (accelerator), `random` seed 2 (storage) | failing test | An egress reads one line per cycle, which is the rate at which an x8 port takes them, so when a line read waits for an earlier reader of its bank, or in the cycle after a writer waited, a TLP sent from buffered lines pauses for a cycle unless transmit ready had dropped before. The accelerator runs `reset` seed 2, `line_accounting`, `release_holding` and `hot_reset_mid_traffic` passed before line reads were claimed a cycle ahead of their bank, so that change, which removed the pauses of the x4-to-x8 and slow-drive paths and of the throughput tests, made these short x8-to-x8 TLPs worse. They were not traced one by one. The storage run moved from seed 3 to seed 2 with the registered credit returns and the two-stage slow disposal of the header store, which shift the traffic. Holding the sop beat until two or three lines are buffered removed most of these pauses in a trial but broke the egress unit testbench, so it is not in the RTL. |
 | Egress start after a bad release | suspected fault | On the tree before the merge of the INTx and read-claim changes, with the egress unit testbench of that time, seed 1 showed the storage upstream egress present the sop of a TLP (919) in cycle 4,098 as a new beat, after the previous beat was accepted, while it had released that TLP as bad in cycle 4,097. The specification allows the sop of a bad TLP only if the egress had presented it before the tail turned bad, and the unit testbench now checks exactly that. The fetch stage is unchanged by the merge, so the fault may remain although seeds 1 to 7 of the egress unit testbench pass on the current tree. How the released context reaches the build stage has not been isolated. |
 | Unit testbench `egress`, seed 31 | weakness | Outside the suite's seeds, the storage upstream egress does not report drained within 5,000 cycles of a close, so the testbench flags that the port did not drain. At the time-out the egress was still popping and unwinding, and 26 TLPs, most of them from the generator source, were queued toward the closed port, because the sources keep enqueuing while it is closed. Whether the unwind rate of one context after each header read is too slow for the containment bound, or the stimulus simply never lets the queue empty, has not been isolated. |
-| Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until they are disposed of. A run of such TLPs faster than their disposal, while the partner uses every credit, could leave a TLP within credits without an entry, and it would be dropped as OVERFLOW. No test sends such a run. This follows from the cause of the former seed 2 failure of the ingress unit testbench, where three nullified posted TLPs held entries at once. |
+| Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until the store has read their line list. The store fetches the next entry to dispose of while it frees the lines of the last one, so it keeps up with a run of such TLPs as long as its header read port is not contended. The ingress unit testbench holds every posted header credit but one, sends 12 nullified posted writes of six or seven beats, and then sends a write on the last credit. On seeds 1 to 3, for all three ingress configurations, the class reaches all of its entries (header credits plus the two spares) at the peak, and the last write is stored and delivered. The rate is not proved. Egress readers share the read port through a round-robin arbiter, and an x8 nullified TLP can hold as many lines as beats, so a run that meets heavy reader traffic could still fall behind and drop a TLP within credits as OVERFLOW (found by reasoning, not seen in a test). |
 | `random_events` (storage seed 2) | failing test | After the drain, bridge 1 reads QPS_LOG_FULL_DROPS and its UNEXPECTED_CPL record counter one lower than the model predicts. Not isolated between model and RTL. The accelerator seeds fail on transmit gaps only (see above), and the storage seeds 1 and 3 pass. A TLP that follows a malformed or overflowing TLP is now dropped as CONTAINED from the trigger cycle, because the ingress closes itself on its own trigger. |
 | `trigger_mid_drain` (both) | failing test | A TLP that is being received when a stall trigger contains its port is logged as CONTAINED. When the containment's link-down cuts it, the specification makes it nullified without a record, and when its malformed tail arrives while the port is contained, it must be dropped as MALFORMED. |
 | Two triggers in one cycle on one port | not tested | Distinct triggers of one port cannot be aligned to one cycle from the port models, so `containment_two_ports` contains two ports in the same cycle instead. |
@@ -248,7 +248,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | `make coverage` | target not measured | The coverage builds and runs have not completed, so no line or branch figure exists, and the target is not in CI. A probe with `smoke` alone (storage, seed 1) gave 85.9 percent of lines and 75.2 percent of branches. The testbench and RTL contain no SystemVerilog cover points, so that part of the target is missed. |
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
-| Timing closure, storage build | target missed | `make synth` on this RTL misses 575 MHz at the slow corner by 5.7 ps on 3 endpoints of the storage build, all on the path from the header store's slow-path cursor (`u_store.slow_cur`) to the data credit allocation (`u_credit.data_alloc`) of an x4 ingress, 26 cells deep. The accelerator build meets it with 67.8 ps. The RTL before the ingress self-close and the bank read claim met it in both builds (storage 5.0 ps, accelerator 38.2 ps). The path needs one more register stage. Timing is after synthesis only, with no placement, clock tree or routing, and `make pnr` has not been run. |
+| Timing closure | not measured | The last complete `make synth` missed 575 MHz at the slow corner by 5.7 ps on 3 endpoints of the storage build, all on the path from the header store's slow-path cursor (`u_store.slow_cur`) to the data credit allocation (`u_credit.data_alloc`) of an x4 ingress, 26 cells deep, and the accelerator build met it with 67.8 ps. The credit manager now registers every return before its shrink decision and allocation adders, and the slow disposal returns credits from its own registers, so that path has a register stage. `make synth` on this RTL did not complete, because both builds ran past the script's 3,600 s limit for one synthesis while the machine was shared with other builds, so whether both builds now meet the target is not known. Timing is after synthesis only, with no placement, clock tree or routing, and `make pnr` has not been run. |
 | Reset of egress data registers | partial | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs. The egress fetch stage still resets its context records, its line-read pipeline and the fields of its release, answer and record outputs. |
 | CI time on two cores | not measured | `bash .ci/run` took 1,075 s on 8 cores (lint, elab and test 599 s). It used 117 minutes of CPU, so on a two-core machine it would take about an hour, over the thirty minutes of the whole run and the ten of lint, test and elab. |
 | Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The top-level model decides forward or answer from the link state when a TLP is received and does not yet accept both outcomes near a link-up, as the specification allows. |
