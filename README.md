@@ -235,7 +235,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Transmit gaps: `random`, `random_events` (accelerator, seeds 1 to 3), `credit_wrap`, `reset_mid_traffic`, `reset` seed 2, `line_accounting`, `release_holding`, `hot_reset_mid_traffic` (accelerator), `random` seed 2 (storage) | failing test | An egress reads one line per cycle, which is the rate at which an x8 port takes them, so when a line read waits for an earlier reader of its bank, or in the cycle after a writer waited, a TLP sent from buffered lines pauses for a cycle unless transmit ready had dropped before. The accelerator runs `reset` seed 2, `line_accounting`, `release_holding` and `hot_reset_mid_traffic` passed before line reads were claimed a cycle ahead of their bank, so that change, which removed the pauses of the x4-to-x8 and slow-drive paths and of the throughput tests, made these short x8-to-x8 TLPs worse. They were not traced one by one. The storage run moved from seed 3 to seed 2 with the registered credit returns and the two-stage slow disposal of the header store, which shift the traffic. Holding the sop beat until two or three lines are buffered removed most of these pauses in a trial but broke the egress unit testbench, so it is not in the RTL. |
 | Egress start after a bad release | suspected fault | On the tree before the merge of the INTx and read-claim changes, with the egress unit testbench of that time, seed 1 showed the storage upstream egress present the sop of a TLP (919) in cycle 4,098 as a new beat, after the previous beat was accepted, while it had released that TLP as bad in cycle 4,097. The specification allows the sop of a bad TLP only if the egress had presented it before the tail turned bad, and the unit testbench now checks exactly that. The fetch stage is unchanged by the merge, so the fault may remain although seeds 1 to 7 of the egress unit testbench pass on the current tree. How the released context reaches the build stage has not been isolated. |
 | Unit testbench `egress`, seed 31 | weakness | Outside the suite's seeds, the storage upstream egress does not report drained within 5,000 cycles of a close, so the testbench flags that the port did not drain. At the time-out the egress was still popping and unwinding, and 26 TLPs, most of them from the generator source, were queued toward the closed port, because the sources keep enqueuing while it is closed. Whether the unwind rate of one context after each header read is too slow for the containment bound, or the stimulus simply never lets the queue empty, has not been isolated. |
-| Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until the store has read their line list. The store fetches the next entry to dispose of while it frees the lines of the last one, so it keeps up with a run of such TLPs as long as its header read port is not contended. The ingress unit testbench holds every posted header credit but one, sends 12 nullified posted writes of six or seven beats, and then sends a write on the last credit. On seeds 1 to 3, for all three ingress configurations, the class reaches all of its entries (header credits plus the two spares) at the peak, and the last write is stored and delivered. The rate is not proved. Egress readers share the read port through a round-robin arbiter, and an x8 nullified TLP can hold as many lines as beats, so a run that meets heavy reader traffic could still fall behind and drop a TLP within credits as OVERFLOW (found by reasoning, not seen in a test). |
+| Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until the store has read their line list. The store fetches the next entry to dispose of while it frees the lines of the last one, so it keeps up with a run of such TLPs as long as its header read port is not contended. The ingress unit testbench holds every posted header credit but one, sends 12 nullified posted writes of six or seven beats, and then sends a write on the last credit. On seeds 1 to 3, for all three ingress configurations, the class reaches all of its entries (header credits plus the two spares) at the peak, and the last write is stored and delivered. With the former slow disposal, which held an entry until its last line was freed, the same run on seeds 1 and 2 trips the ingress assertion that a class holds no more entries than its credits in use plus the spares, in the storage upstream ingress. The rate is not proved. Egress readers share the read port through a round-robin arbiter, and an x8 nullified TLP can hold as many lines as beats, so a run that meets heavy reader traffic could still fall behind and drop a TLP within credits as OVERFLOW (found by reasoning, not seen in a test). |
 | `random_events` (storage seed 2) | failing test | After the drain, bridge 1 reads QPS_LOG_FULL_DROPS and its UNEXPECTED_CPL record counter one lower than the model predicts. Not isolated between model and RTL. The accelerator seeds fail on transmit gaps only (see above), and the storage seeds 1 and 3 pass. A TLP that follows a malformed or overflowing TLP is now dropped as CONTAINED from the trigger cycle, because the ingress closes itself on its own trigger. |
 | `trigger_mid_drain` (both) | failing test | A TLP that is being received when a stall trigger contains its port is logged as CONTAINED. When the containment's link-down cuts it, the specification makes it nullified without a record, and when its malformed tail arrives while the port is contained, it must be dropped as MALFORMED. |
 | Two triggers in one cycle on one port | not tested | Distinct triggers of one port cannot be aligned to one cycle from the port models, so `containment_two_ports` contains two ports in the same cycle instead. |
