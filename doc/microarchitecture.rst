@@ -110,9 +110,9 @@ store, the entry, ``freed`` (the lines it freed, always the first
 ``freed`` lines in order) and ``abandoned`` (it ended before it saw a final
 state). The store counts releases against the readers of the entry. When the
 last reader has released and the tail is final, the store frees the entry at
-once if no lines remain. Otherwise it reads the entry's line list, frees the
-entry, and then frees the remaining lines at one per cycle. The credits of a
-counted TLP are returned after its last line. A store can take a release from
+once if no lines remain and no PORT_CLOSED record is due. Otherwise it reads
+the entry, frees it, and then frees the remaining lines at one per cycle and
+writes the record. The credits of a counted TLP are returned after that. A store can take a release from
 every reader in one cycle.
 
 A request answered by the switch has the generator as its only reader. The
