@@ -208,7 +208,8 @@ Port state
 ~~~~~~~~~~
 
 ``port_open`` allows an egress to transmit and the routing of tokens toward
-the port. ``contain_drop`` makes an ingress drop everything it receives.
+the port. ``contain_drop`` makes an ingress drop every TLP whose sop it
+receives and catch the TLP it has open (see TLP open at a trigger).
 ``poison_drop``, ``overflow_close`` and ``malformed_close`` give an ingress
 the trigger enables of its port (POISON_EN with POISON_ARM, OVERFLOW_EN and
 MALFORMED_EN), so it can close itself before ``contain_drop`` arrives.
@@ -261,6 +262,64 @@ If ``contain_drop`` does not follow within four cycles, ``closing`` falls
 anyway. That happens only when a write to QPS_CTN_CTL clears the enable in
 the trigger cycle, and the TLPs received in those cycles are then dropped as
 CONTAINED on a port that stays open.
+
+TLP open at a trigger
+~~~~~~~~~~~~~~~~~~~~~
+
+A TLP that is open when ``contain_drop`` rises is received to its end,
+because the receive checks decide its outcome by the way it ends. Its later
+beats are taken while ``link_up`` is high, also after ``fc_valid`` has
+fallen. Only a sop needs ``fc_valid``.
+
+The ingress delays ``contain_drop`` by four cycles (``contain_late``) to line
+it up with stage 5. A TLP that is in stage 5 while ``contain_late`` is high
+had a beat in stage 0, or was open there, in a cycle after the trigger cycle
+T. Its sop therefore came at or before T, or it came later and the TLP is
+already marked contained at sop. Such a TLP is caught in flight, and the
+mark stays with it until its tail.
+
+A caught TLP that holds a header store entry has its stored copy ended at
+once. The ingress gives the tracker a nullified tail for the entry, stops the
+packer and continues with the TLP as an unstored one. Every egress then ends
+or drops the copy, and the store returns no credits when it frees the entry,
+because the tail is nullified. The real tail counts the TLP against credits
+unless it is nullified, returns its credits in the same cycle and writes its
+one record. A TLP caught when its sop reaches stage 5 takes no entry. A
+caught TLP whose eop is in stage 5 in the cycle it is caught keeps its entry
+and gets a bad tail, and the store returns its credits as usual.
+
+At the tail, the first rule that applies gives the outcome. A MALFORMED,
+TRUNCATED or OVERFLOW record of a caught TLP reaches ``qps_contain`` while the
+port is contained, where it sets only the error status.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Order
+     - Condition at the tail
+     - Outcome
+   * - 1
+     - Nullified eop, or ``link_up`` low while the TLP is open
+     - No record, not counted
+   * - 2
+     - Contained at sop (``contain_drop`` or ``closing`` at the sop)
+     - CONTAINED
+   * - 3
+     - Cut by the gap limit
+     - TRUNCATED
+   * - 4
+     - Fmt and Type, then credits, then length and the other header checks
+     - MALFORMED, OVERFLOW or MALFORMED
+   * - 5
+     - Caught in flight
+     - CONTAINED
+   * - 6
+     - Poisoned memory write on an armed port
+     - POISONED
+   * - 7
+     - Routing drop, or forwarded, answered or consumed
+     - As routing decides
 
 Only the stage valids, the TLP framing state, the credit counters and the
 queue pointers are reset. Beat data, header copies, the header RAM write data

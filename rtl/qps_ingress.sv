@@ -101,7 +101,6 @@ module qps_ingress
     logic                    eop;
     logic                    nullify;
     logic                    cut;
-    qps_reason_e             cut_reason;
     logic                    length_bad;
     logic [QPS_DWORDS_W-1:0] dwords;
   } beat_t;
@@ -116,6 +115,7 @@ module qps_ingress
     logic                    has_data;
     logic                    digest;
     logic                    poisoned;
+    logic                    type_bad;
     logic                    malformed;
     logic                    contained;
     logic                    overflow;
@@ -136,7 +136,6 @@ module qps_ingress
   endfunction
 
   function automatic logic header_malformed(logic [QPS_HDR_BITS-1:0] hdr, logic [2:0] mps_code);
-    logic [2:0] fmt;
     logic [4:0] tlp_type;
     logic [10:0] payload_dw;
     logic [10:0] span_dw;
@@ -145,7 +144,6 @@ module qps_ingress
     logic [3:0] last_be;
     logic [3:0] first_be;
     logic bad;
-    fmt = qps_hdr_fmt(hdr);
     tlp_type = qps_hdr_type(hdr);
     payload_dw = qps_hdr_payload_dw(hdr);
     span_dw = (qps_hdr_length(hdr) == '0) ? 11'd1024 : {1'b0, qps_hdr_length(hdr)};
@@ -157,7 +155,7 @@ module qps_ingress
     addr_dw = qps_hdr_is_4dw(hdr) ? qps_hdr_dw(hdr, 3) [11:2] : qps_hdr_dw(hdr, 2) [11:2];
     last_be = qps_hdr_dw(hdr, 1) [7:4];
     first_be = qps_hdr_dw(hdr, 1) [3:0];
-    bad = !type_legal(fmt, tlp_type) || payload_dw > max_dw;
+    bad = payload_dw > max_dw;
 
     // Check byte enables of memory requests
     if (tlp_type == 5'b00000 || tlp_type == 5'b00001) begin
@@ -205,16 +203,19 @@ module qps_ingress
   logic [GAP_W-1:0] gap;
   logic [INDEX_W-1:0] index;
   logic accept;
+  logic take;
   beat_t s0;
   logic s0_contained;
   logic [INDEX_W-1:0] s0_index;
   logic closing;
 
+  // A TLP already open keeps its beats after fc_valid falls, because its outcome depends on how
+  // it ends. Only a sop needs fc_valid.
   always_comb begin
     accept = rx_valid && fc_valid;
+    take = rx_valid && (fc_valid || in_tlp || discard);
     s0 = '0;
     s0.dwords = rx_dwords;
-    s0.cut_reason = QPS_RSN_TRUNCATED;
     s0_contained = contain_drop || closing;
     s0_index = rx_sop ? '0 : index;
     if (accept && rx_sop) begin
@@ -228,18 +229,15 @@ module qps_ingress
         s0.eop = 1'b1;
         s0.nullify = 1'b1;
         s0.dwords = '0;
-      end else if (accept) begin
+      end else if (take) begin
         s0.valid = 1'b1;
-        s0.eop = rx_eop || contain_drop;
+        s0.eop = rx_eop;
         s0.nullify = rx_eop && rx_nullify;
-        s0.cut = contain_drop && !(rx_eop && rx_nullify);
-        s0.cut_reason = QPS_RSN_CONTAINED;
         if (!rx_eop) s0.dwords = QPS_DWORDS_W'(BEAT_DW);
-      end else if (contain_drop || 32'(gap) == CFG.rx_gap_limit) begin
+      end else if (32'(gap) == CFG.rx_gap_limit) begin
         s0.valid = 1'b1;
         s0.eop = 1'b1;
         s0.cut = 1'b1;
-        s0.cut_reason = contain_drop ? QPS_RSN_CONTAINED : QPS_RSN_TRUNCATED;
         s0.dwords = '0;
       end
     end
@@ -254,12 +252,12 @@ module qps_ingress
     end else begin
       if (s0.valid) begin
         in_tlp <= !s0.eop;
-        discard <= s0.eop && !(accept && rx_eop);
+        discard <= s0.eop && !(take && rx_eop);
         gap <= '0;
         if (index != '1 || s0.sop) index <= s0_index + 1'b1;
       end else if (in_tlp) begin
         gap <= gap + 1'b1;
-      end else if (accept && discard && rx_eop) begin
+      end else if (take && discard && rx_eop) begin
         discard <= 1'b0;
       end
     end
@@ -309,6 +307,7 @@ module qps_ingress
     decode.has_data = qps_hdr_has_data(hdr);
     decode.digest = qps_hdr_td(hdr);
     decode.poisoned = qps_hdr_ep(hdr) && qps_hdr_has_data(hdr);
+    decode.type_bad = !type_legal(qps_hdr_fmt(hdr), qps_hdr_type(hdr));
     decode.malformed = header_malformed(hdr, snap[PORT].max_payload);
     decode.contained = s1_contained || closing;
     decode.overflow = 1'b0;
@@ -456,7 +455,7 @@ module qps_ingress
     logic        stored;
     logic        packs;
     logic        consume;
-    logic        primary;
+    logic        poison;
     qps_reason_e reason;
     info_t       info;
   } tlp_t;
@@ -476,6 +475,18 @@ module qps_ingress
   assign poison_hit = PORT != 0 && poison_drop && info5.poisoned
       && qps_hdr_type(info5.hdr) == 5'b00000;
   assign contained5 = info5.contained || closing;
+
+  // Align containment with stage 5. A TLP present in stage 5 while contain_late is high had a
+  // beat in stage 0, or was open there, in the cycle after the trigger.
+  logic [3:0] contain_delay;
+  logic contain_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) contain_delay <= '0;
+    else contain_delay <= {contain_delay[2:0], contain_drop};
+  end
+
+  assign contain_late = contain_delay[3];
 
   // Find a nullified eop already in the pipeline behind the sop in stage 5
   logic nullify_ahead;
@@ -499,21 +510,20 @@ module qps_ingress
     if (!found && s1.valid && s1.eop) nullify_ahead = s1.nullify;
   end
 
-  // Store nothing for a TLP already known to be nullified, so it takes no entry
+  // Store nothing for a TLP already known to be dropped or nullified, so it takes no entry
   always_comb begin
+    logic early_drop;
     route_forward = route_rsp.target == QPS_TGT_EGRESS && route_rsp.egress_mask != '0;
     route_mask = route_rsp.egress_mask;
     fresh = '0;
     fresh.info = info5;
     fresh.info.contained = contained5;
-    fresh.primary = contained5 || info5.malformed || info5.overflow || poison_hit;
-    if (contained5) fresh.reason = QPS_RSN_CONTAINED;
-    else if (info5.malformed) fresh.reason = QPS_RSN_MALFORMED;
-    else if (info5.overflow) fresh.reason = QPS_RSN_OVERFLOW;
-    else if (poison_hit) fresh.reason = QPS_RSN_POISONED;
-    else if (route_rsp.target == QPS_TGT_DROP) fresh.reason = route_rsp.reason;
-    else fresh.reason = QPS_RSN_OVERFLOW;
-    if (!fresh.primary && !nullify_ahead) begin
+    early_drop = contained5 || info5.type_bad || info5.malformed || info5.overflow || poison_hit
+        || contain_late;
+    fresh.poison = poison_hit;
+    fresh.reason = QPS_RSN_OVERFLOW;
+    if (route_rsp.target == QPS_TGT_DROP) fresh.reason = route_rsp.reason;
+    if (!early_drop && !nullify_ahead) begin
       if (route_forward || route_rsp.target == QPS_TGT_UR
           || route_rsp.target == QPS_TGT_CONFIG) begin
         fresh.stored = alloc_ok;
@@ -523,6 +533,32 @@ module qps_ingress
       end
     end
     tlp5 = s5.sop ? fresh : cur5;
+  end
+
+  // Track the TLP open in stage 5 and whether containment caught it in flight
+  logic open5;
+  logic caught5;
+  logic caught_now;
+  logic detach;
+
+  always_comb begin
+    caught_now = contain_late || (!s5.sop && caught5);
+    detach = open5 && cur5.stored && contain_late && !(s5.valid && s5.eop);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open5   <= 1'b0;
+      caught5 <= 1'b0;
+    end else if (s5.valid && s5.eop) begin
+      open5   <= 1'b0;
+      caught5 <= 1'b0;
+    end else if (s5.valid && s5.sop) begin
+      open5   <= 1'b1;
+      caught5 <= caught_now;
+    end else if (open5) begin
+      caught5 <= caught_now;
+    end
   end
 
   logic push;
@@ -565,6 +601,7 @@ module qps_ingress
       .beat_data(s5_data),
       .beat_dwords(s5.dwords),
       .start(fresh.packs),
+      .stop(detach),
       .hdr_4dw(info5.hdr_4dw),
       .max_lines(info5.lines),
       .tail_lines(tail_lines),
@@ -572,7 +609,26 @@ module qps_ingress
       .empty(pack_empty)
   );
 
-  // Tail decisions
+  // Decide the receive outcome at the tail by the first rule that applies
+  logic verdict_drop;
+  qps_reason_e verdict_reason;
+
+  always_comb begin
+    verdict_drop   = 1'b1;
+    verdict_reason = QPS_RSN_MALFORMED;
+    if (tlp5.info.contained) verdict_reason = QPS_RSN_CONTAINED;
+    else if (s5.cut) verdict_reason = QPS_RSN_TRUNCATED;
+    else if (tlp5.info.type_bad) verdict_reason = QPS_RSN_MALFORMED;
+    else if (tlp5.info.overflow) verdict_reason = QPS_RSN_OVERFLOW;
+    else if (s5.length_bad || tlp5.info.malformed) verdict_reason = QPS_RSN_MALFORMED;
+    else if (caught_now) verdict_reason = QPS_RSN_CONTAINED;
+    else if (tlp5.poison) verdict_reason = QPS_RSN_POISONED;
+    else verdict_drop = 1'b0;
+  end
+
+  // Tail decisions. A TLP caught in flight ends its stored copy at once as nullified, so that
+  // every egress drops it and the store returns no credits. It then runs on unstored, and its
+  // real tail returns the credits and writes the record.
   logic tail_stored;
   qps_tail_e tail_state;
   logic tail_record;
@@ -581,24 +637,20 @@ module qps_ingress
   logic [QPS_CLASSES-1:0][RET_DATA_W-1:0] drop_data;
 
   always_comb begin
-    tail_stored = s5.valid && s5.eop && tlp5.stored;
+    tail_stored = (s5.valid && s5.eop && tlp5.stored) || detach;
     tail_state  = QPS_TAIL_GOOD;
-    if (s5.nullify) tail_state = QPS_TAIL_NULLIFIED;
-    else if (s5.cut) tail_state = QPS_TAIL_BAD;
-    else if (s5.length_bad) tail_state = QPS_TAIL_MALFORMED;
+    if (detach || s5.nullify) tail_state = QPS_TAIL_NULLIFIED;
+    else if (verdict_drop && verdict_reason == QPS_RSN_MALFORMED) tail_state = QPS_TAIL_MALFORMED;
+    else if (verdict_drop) tail_state = QPS_TAIL_BAD;
 
     tail_record = 1'b0;
-    tail_reason = QPS_RSN_MALFORMED;
+    tail_reason = verdict_reason;
     drop_hdr = '0;
     drop_data = '0;
     if (s5.valid && s5.eop && !s5.nullify) begin
       if (tlp5.stored) begin
-        if (s5.cut) begin
+        if (verdict_drop) begin
           tail_record = 1'b1;
-          tail_reason = s5.cut_reason;
-        end else if (s5.length_bad) begin
-          tail_record = 1'b1;
-          tail_reason = QPS_RSN_MALFORMED;
         end else if (tlp5.info.poisoned) begin
           tail_record = 1'b1;
           tail_reason = QPS_RSN_POISONED;
@@ -607,11 +659,10 @@ module qps_ingress
         drop_hdr[tlp5.info.cls] = RET_HDR_W'(1);
         drop_data[tlp5.info.cls] = RET_DATA_W'(tlp5.info.credits);
         tail_record = 1'b1;
-        if (tlp5.primary) tail_reason = tlp5.reason;
-        else if (s5.cut) tail_reason = s5.cut_reason;
-        else if (s5.length_bad) tail_reason = QPS_RSN_MALFORMED;
-        else if (tlp5.consume) tail_record = 1'b0;
-        else tail_reason = tlp5.reason;
+        if (!verdict_drop) begin
+          if (tlp5.consume) tail_record = 1'b0;
+          else tail_reason = tlp5.reason;
+        end
       end
     end
   end
@@ -662,6 +713,10 @@ module qps_ingress
   // Keep the TLP in progress and the header RAM write data
   always_ff @(posedge clk) begin
     if (s5.valid && s5.sop) cur5 <= fresh;
+    else if (detach) begin
+      cur5.stored <= 1'b0;
+      cur5.packs  <= 1'b0;
+    end
     if (push) begin
       hdr_wr_entry <= alloc_entry;
       hdr_wr_data.hdr <= stored_hdr;

@@ -18,6 +18,7 @@ module qps_ingress_pack
     input logic [       WIDTH-1:0] beat_data,
     input logic [QPS_DWORDS_W-1:0] beat_dwords,
     input logic                    start,
+    input logic                    stop,
     input logic                    hdr_4dw,
     input logic [QPS_LCOUNT_W-1:0] max_lines,
 
@@ -60,7 +61,7 @@ module qps_ingress_pack
 
   // Realign the stream past the header
   always_comb begin
-    pack   = beat_valid && (beat_sop ? start : active);
+    pack   = beat_valid && (beat_sop ? start : active) && !stop;
     use4   = beat_sop ? hdr_4dw : wide_hdr;
     normal = pack && !beat_sop;
     flush  = pack && beat_eop && beat_dwords > (use4 ? QPS_DWORDS_W'(4) : QPS_DWORDS_W'(3));
@@ -148,6 +149,9 @@ module qps_ingress_pack
       wide_hdr <= 1'b0;
       limit <= '0;
       done_lines <= '0;
+      half_valid <= 1'b0;
+    end else if (stop) begin
+      active <= 1'b0;
       half_valid <= 1'b0;
     end else if (beat_valid) begin
       if (beat_sop) begin

@@ -29,12 +29,21 @@ package qps_tb_ingress_pkg;
     bit truncate;
     bit overflow;
 
+    // Events put in by a directed case, at a beat index (-1 for none)
+    int trigger_beat = -1;
+    int pause_beat = -1;
+    int link_cut_beat = -1;
+    bit fc_drop;
+    bit triggered;
+
     // Receive events seen by the port
     bit contained_sop;
+    bit caught;
     bit cut;
-    qps_reason_e cut_reason;
+    bit link_cut;
     bit end_nullified;
     bit sent_done;
+    bit settled;
 
     // Routing
     qps_route_rsp_t rsp;
@@ -45,6 +54,7 @@ package qps_tb_ingress_pkg;
     bit stored;
     bit forward;
     qps_tail_e tail;
+    bit any_bad_tail;
     int deliveries_due;
     int deliveries;
     bit answer_due;

@@ -424,44 +424,49 @@ module qps_tb_ingress_unit
     return rsp;
   endfunction
 
-  // Outcome of a TLP once it is routed and fully received
+  // Outcome of a TLP once it is routed and fully received, by the first receive rule that applies
   task automatic resolve(tlp_c t);
-    bit primary;
-    qps_reason_e reason;
+    bit dropped;
     rec_t rec;
-    primary = t.contained_sop || t.hdr_bad || t.overflow;
-    reason = t.contained_sop ? QPS_RSN_CONTAINED : t.hdr_bad ? QPS_RSN_MALFORMED : QPS_RSN_OVERFLOW;
     t.forward = t.rsp.target == QPS_TGT_EGRESS && t.rsp.egress_mask != '0;
-    t.stored = !primary && (t.forward || t.rsp.target == QPS_TGT_UR
-        || t.rsp.target == QPS_TGT_CONFIG);
-    if (t.end_nullified) t.tail = QPS_TAIL_NULLIFIED;
-    else if (t.cut) t.tail = QPS_TAIL_BAD;
-    else if (t.len_bad) t.tail = QPS_TAIL_MALFORMED;
-    else t.tail = QPS_TAIL_GOOD;
+    t.stored = !(t.contained_sop || t.hdr_bad || t.overflow) && (t.forward
+        || t.rsp.target == QPS_TGT_UR || t.rsp.target == QPS_TGT_CONFIG);
     rec.hdr = t.hdr;
     rec.id = t.id;
     rec.reason = QPS_RSN_MALFORMED;
-    if (t.stored) begin
-      if (t.tail == QPS_TAIL_BAD) begin
-        rec.reason = t.cut_reason;
-        rec_due.push_back(rec);
-      end else if (t.tail == QPS_TAIL_MALFORMED) begin
-        rec_due.push_back(rec);
-      end else if (t.tail == QPS_TAIL_GOOD && t.poisoned) begin
+    dropped = 1'b1;
+    if (t.contained_sop) rec.reason = QPS_RSN_CONTAINED;
+    else if (t.cut) rec.reason = QPS_RSN_TRUNCATED;
+    else if (t.hdr_bad) rec.reason = QPS_RSN_MALFORMED;
+    else if (t.overflow) rec.reason = QPS_RSN_OVERFLOW;
+    else if (t.len_bad) rec.reason = QPS_RSN_MALFORMED;
+    else if (t.caught) rec.reason = QPS_RSN_CONTAINED;
+    else dropped = 1'b0;
+
+    // Tail state that the egress readers see. A TLP caught in flight may have its stored copy
+    // ended early, so any bad state is accepted for it.
+    t.any_bad_tail = t.caught && !t.end_nullified;
+    if (t.end_nullified) t.tail = QPS_TAIL_NULLIFIED;
+    else if (t.cut || (t.caught && !t.len_bad)) t.tail = QPS_TAIL_BAD;
+    else if (t.len_bad) t.tail = QPS_TAIL_MALFORMED;
+    else t.tail = QPS_TAIL_GOOD;
+
+    if (t.end_nullified) begin
+      t.resolved = 1'b1;
+      return;
+    end
+    if (dropped) begin
+      rec_due.push_back(rec);
+    end else if (t.stored) begin
+      if (t.poisoned) begin
         rec.reason = QPS_RSN_POISONED;
         rec_due.push_back(rec);
       end
-      if (t.tail == QPS_TAIL_GOOD) begin
-        if (t.forward) t.deliveries_due = $countones(t.rsp.egress_mask);
-        else t.answer_due = 1'b1;
-      end
-    end else if (!t.end_nullified) begin
-      if (primary) rec.reason = reason;
-      else if (t.cut) rec.reason = t.cut_reason;
-      else if (t.len_bad) rec.reason = QPS_RSN_MALFORMED;
-      else if (t.rsp.target == QPS_TGT_DROP) rec.reason = t.rsp.reason;
-      else rec.reason = qps_reason_e'(4'hf);
-      if (rec.reason != qps_reason_e'(4'hf)) rec_due.push_back(rec);
+      if (t.forward) t.deliveries_due = $countones(t.rsp.egress_mask);
+      else t.answer_due = 1'b1;
+    end else if (t.rsp.target == QPS_TGT_DROP) begin
+      rec.reason = t.rsp.reason;
+      rec_due.push_back(rec);
     end
     t.resolved = 1'b1;
   endtask
@@ -480,30 +485,41 @@ module qps_tb_ingress_unit
   bit   model_discard;
   int   model_gap;
   tlp_c model_tlp;
+  tlp_c ended_last;
   int   idle_gap;
   int   max_idle;
+  int   link_down_left;
 
   task automatic drive_cycle();
     bit valid;
     bit sop;
     bit eop;
     bit nullify;
+    bit link_cut;
     logic [WIDTH-1:0] data;
     int dwords;
     valid = 1'b0;
     sop = 1'b0;
     eop = 1'b0;
     nullify = 1'b0;
+    link_cut = 1'b0;
     data = '0;
     dwords = BEAT_DW;
 
-    if (!sending && send_q.size() > 0 && fc_valid && idle_gap == 0) begin
+    // Bring the link back after a directed cut
+    if (link_down_left > 0) begin
+      link_down_left--;
+      if (link_down_left == 0) link_up <= 1'b1;
+    end
+
+    if (!sending && send_q.size() > 0 && fc_valid && idle_gap == 0 && link_down_left == 0) begin
       if (send_q[0].overflow || credit_fits(send_q[0])) begin
         cur = send_q.pop_front();
         cur_beat = 0;
         cur_beats = (cur.bytes.size() + BEAT_BYTES - 1) / BEAT_BYTES;
         sending = 1'b1;
-        pause_at = cur.truncate ? int'(urange(1, cur_beats - 1)) : -1;
+        pause_at = cur.pause_beat >= 0 ? cur.pause_beat :
+            cur.truncate ? int'(urange(1, cur_beats - 1)) : -1;
         pause_len = GAP_LIMIT + int'(urange(1, 10));
         if (!cur.nullify) begin
           consumed_hdr[cur.cls] += 1;
@@ -514,8 +530,22 @@ module qps_tb_ingress_unit
       end
     end
 
-    if (sending && fc_valid) begin
-      if (cur_beat == pause_at && pause_len > 0) begin
+    // Contain the port at a chosen beat of a directed TLP, optionally dropping fc_valid as the
+    // containment unit does
+    if (sending && cur.trigger_beat >= 0 && cur_beat >= cur.trigger_beat && !cur.triggered) begin
+      cur.triggered = 1'b1;
+      contain_drop_next = 1'b1;
+      if (cur.fc_drop) fc_enable <= 1'b0;
+    end
+
+    // The beats of an open TLP keep coming after fc_valid falls
+    if (sending && (fc_valid || cur_beat > 0)) begin
+      if (cur_beat == cur.link_cut_beat) begin
+        link_cut = 1'b1;
+        sending = 1'b0;
+        link_up <= 1'b0;
+        link_down_left = int'(urange(3, 12));
+      end else if (cur_beat == pause_at && pause_len > 0) begin
         pause_len--;
       end else if (idle_gap > 0 && cur_beat > 0) begin
         idle_gap--;
@@ -545,7 +575,13 @@ module qps_tb_ingress_unit
       idle_gap--;
     end
 
-    // Receive rules as the port applies them
+    // Receive rules as the port applies them. Containment that the port sees in any cycle from
+    // the one after a TLP's sop to the one after its tail catches the TLP in flight.
+    if (ended_last != null) begin
+      if (contain_drop_next) ended_last.caught = 1'b1;
+      ended_last.settled = 1'b1;
+    end
+    ended_last = null;
     if (valid && sop) begin
       model_tlp = cur;
       cur.contained_sop = contain_drop_next || closed_model;
@@ -555,26 +591,30 @@ module qps_tb_ingress_unit
       if (eop) begin
         cur.end_nullified = nullify;
         cur.sent_done = 1'b1;
+        ended_last = cur;
         close_after(cur);
       end
     end else if (model_in_tlp) begin
-      if (valid) begin
+      if (contain_drop_next) model_tlp.caught = 1'b1;
+      if (link_cut) begin
+        end_with_link(model_tlp);
+        model_in_tlp = 1'b0;
+        ended_last = model_tlp;
+      end else if (valid) begin
         model_gap = 0;
-        if (contain_drop_next && !(eop && nullify)) begin
-          cut_tlp(model_tlp, QPS_RSN_CONTAINED);
-          model_in_tlp  = 1'b0;
-          model_discard = !eop;
-        end else if (eop) begin
+        if (eop) begin
           model_tlp.end_nullified = nullify;
           model_tlp.sent_done = 1'b1;
           model_in_tlp = 1'b0;
+          ended_last = model_tlp;
           close_after(model_tlp);
         end
-      end else if (contain_drop_next || model_gap == GAP_LIMIT) begin
-        cut_tlp(model_tlp, contain_drop_next ? QPS_RSN_CONTAINED : QPS_RSN_TRUNCATED);
+      end else if (model_gap == GAP_LIMIT) begin
+        cut_tlp(model_tlp);
         close_after(model_tlp);
         model_in_tlp  = 1'b0;
         model_discard = 1'b1;
+        ended_last = model_tlp;
       end else begin
         model_gap++;
       end
@@ -596,19 +636,30 @@ module qps_tb_ingress_unit
   task automatic close_after(tlp_c t);
     bit malformed;
     if (PORT == 0 || !self_close || contain_drop_next || closed_model) return;
-    if (t.contained_sop || t.end_nullified || t.overflow) return;
-    if (t.cut) malformed = t.cut_reason == QPS_RSN_TRUNCATED;
-    else malformed = t.hdr_bad || t.len_bad;
+    if (t.contained_sop || t.end_nullified) return;
+    if (t.cut) malformed = 1'b1;
+    else malformed = t.hdr_bad || (!t.overflow && t.len_bad);
     if (malformed) closed_model = 1'b1;
   endtask
 
-  task automatic cut_tlp(tlp_c t, qps_reason_e reason);
+  // The gap limit ends the TLP, which counts against credits even if it was to end nullified
+  task automatic cut_tlp(tlp_c t);
     t.cut = 1'b1;
-    t.cut_reason = reason;
     t.sent_done = 1'b1;
     if (t.nullify) begin
       consumed_hdr[t.cls] += 1;
       consumed_data[t.cls] += t.credits;
+    end
+  endtask
+
+  // A link-down ends the TLP nullified, so it takes no credit
+  task automatic end_with_link(tlp_c t);
+    t.link_cut = 1'b1;
+    t.end_nullified = 1'b1;
+    t.sent_done = 1'b1;
+    if (!t.nullify) begin
+      consumed_hdr[t.cls] -= 1;
+      consumed_data[t.cls] -= t.credits;
     end
   endtask
 
@@ -748,6 +799,9 @@ module qps_tb_ingress_unit
     model_discard = 1'b0;
     model_gap = 0;
     idle_gap = 0;
+    ended_last = null;
+    link_down_left = 0;
+    link_up <= 1'b1;
     for (int r = 0; r < NSRC; r++) last_read_id[r] = 0;
     for (int i = 0; i < QPS_ROUTE_LAT; i++) route_pipe[i] = '0;
     buffer_reset();
@@ -779,7 +833,7 @@ module qps_tb_ingress_unit
       route_rsp <= route_pipe[QPS_ROUTE_LAT-1];
 
       // Resolve TLPs in order
-      while (resolve_q.size() > 0 && resolve_q[0].sent_done && resolve_q[0].routed) begin
+      while (resolve_q.size() > 0 && resolve_q[0].settled && resolve_q[0].routed) begin
         tlp_c t;
         t = resolve_q.pop_front();
         resolve(t);
@@ -1081,7 +1135,10 @@ module qps_tb_ingress_unit
       void'(answer_req.pop_front());
       void'(answer_gen.pop_front());
     end else if (t != null) begin
-      if (rfinal[r]) begin
+      if (rfinal[r] && t.caught) begin
+        check(rtail[r] != QPS_TAIL_GOOD, $sformatf(
+              "tail of TLP %0d caught in flight: %0d, expected a bad state", t.id, rtail[r]));
+      end else if (rfinal[r]) begin
         check(rtail[r] == t.tail, $sformatf(
               "tail of TLP %0d: %0d, expected %0d", t.id, rtail[r], t.tail));
         if (rtail[r] == QPS_TAIL_GOOD) begin
@@ -1230,6 +1287,86 @@ module qps_tb_ingress_unit
     end
   endtask
 
+  // A posted write of at least 64 payload dwords, forwarded, so that it is open for several beats
+  function automatic tlp_c long_write();
+    tlp_c t;
+    t = make_tlp(0, 1'b0);
+    while (t.payload_dw < 64) begin
+      tlps.delete(t.id);
+      t = make_tlp(0, 1'b0);
+    end
+    return t;
+  endfunction
+
+  // Contain the port while one TLP is open, and end that TLP by each receive rule that comes
+  // ahead of contained in flight
+  task automatic rules_at_trigger();
+    string name;
+    for (int c = 0; c < 7; c++) begin
+      tlp_c t;
+      int beats;
+      int waited;
+      t = long_write();
+      beats = (t.bytes.size() + BEAT_BYTES - 1) / BEAT_BYTES;
+      t.trigger_beat = int'(urange(1, beats - 2));
+      case (c)
+        0: name = "good tail";
+        1: begin
+          name = "nullified tail";
+          t.nullify = 1'b1;
+        end
+        2: begin
+          name = "link-down";
+          t.link_cut_beat = int'(urange(t.trigger_beat, beats - 1));
+        end
+        3: begin
+          name = "gap limit";
+          t.pause_beat = int'(urange(t.trigger_beat, beats - 1));
+        end
+        4: begin
+          name = "length error";
+          for (int i = 0; i < 4; i++) t.bytes.push_back(byte'(rand32()));
+          t.len_bad = 1'b1;
+        end
+        5: begin
+          name = "payload above Max_Payload_Size";
+          snap[PORT].max_payload = 3'd0;
+          t.hdr_bad = 1'b1;
+        end
+        default: begin
+          name = "length error after fc_valid falls";
+          for (int i = 0; i < 4; i++) t.bytes.push_back(byte'(rand32()));
+          t.len_bad = 1'b1;
+          t.fc_drop = 1'b1;
+        end
+      endcase
+      $display("[%s] trigger in flight, %s, TLP %0d of %0d beats, trigger at beat %0d", NAME, name,
+               t.id, beats, t.trigger_beat);
+      send_q.push_back(t);
+      while (send_q.size() > 0 || sending || link_down_left > 0) @(posedge clk);
+      repeat (10) @(posedge clk);
+      contain_drop_next = 1'b0;
+      check(t.triggered && t.caught, $sformatf("%s: TLP %0d open at the trigger", name, t.id));
+      case (c)
+        1, 2: check(t.end_nullified, $sformatf("%s: TLP %0d ended nullified", name, t.id));
+        3: check(t.cut, $sformatf("%s: TLP %0d ended by the gap limit", name, t.id));
+        default: ;
+      endcase
+      if (t.fc_drop) begin
+        waited = 0;
+        while ((!quiescent || busy_readers()) && waited < 5000) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(quiescent, $sformatf("%s: quiescent with fc_valid low", name));
+        fc_enable = 1'b1;
+        wait_fc(name, FC_RESTART_LIMIT);
+      end
+      drain(name);
+      snap[PORT].max_payload = 3'(mps_code);
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!in_reset && rst_n) drive_cycle();
   end
@@ -1357,6 +1494,11 @@ module qps_tb_ingress_unit
     self_close = 1'b0;
     drain("own triggers");
     check(PORT == 0 || seen_self_close > 0, "run reached containment on the port's own triggers");
+
+    // Receive rules for a TLP open at a containment trigger
+    force_forward = 1'b1;
+    rules_at_trigger();
+    force_forward = 1'b0;
 
     // Credit restart on fc_enable
     $display("[%s] fc_enable restart", NAME);

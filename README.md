@@ -237,7 +237,6 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Unit testbench `egress`, seed 31 | weakness | Outside the suite's seeds, the storage upstream egress does not report drained within 5,000 cycles of a close, so the testbench flags that the port did not drain. At the time-out the egress was still popping and unwinding, and 26 TLPs, most of them from the generator source, were queued toward the closed port, because the sources keep enqueuing while it is closed. Whether the unwind rate of one context after each header read is too slow for the containment bound, or the stimulus simply never lets the queue empty, has not been isolated. |
 | Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until they are disposed of. A run of such TLPs faster than their disposal, while the partner uses every credit, could leave a TLP within credits without an entry, and it would be dropped as OVERFLOW. No test sends such a run. This follows from the cause of the former seed 2 failure of the ingress unit testbench, where three nullified posted TLPs held entries at once. |
 | `random_events` (storage seed 2) | failing test | After the drain, bridge 1 reads QPS_LOG_FULL_DROPS and its UNEXPECTED_CPL record counter one lower than the model predicts. Not isolated between model and RTL. The accelerator seeds fail on transmit gaps only (see above), and the storage seeds 1 and 3 pass. A TLP that follows a malformed or overflowing TLP is now dropped as CONTAINED from the trigger cycle, because the ingress closes itself on its own trigger. |
-| `trigger_mid_drain` (both) | failing test | A TLP that is being received when a stall trigger contains its port is logged as CONTAINED. When the containment's link-down cuts it, the specification makes it nullified without a record, and when its malformed tail arrives while the port is contained, it must be dropped as MALFORMED. |
 | Two triggers in one cycle on one port | not tested | Distinct triggers of one port cannot be aligned to one cycle from the port models, so `containment_two_ports` contains two ports in the same cycle instead. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
