@@ -228,6 +228,13 @@ between ``fc_enable`` and link-up is therefore answered or dropped by the
 closed egress before the port opens. The containment unit registers
 ``drained`` for this, because the egress derives it from ``port_open``.
 
+A link-down is a surprise when the port's controls were quiet in every cycle
+in which the link was up, so a containment latched in the cycle the link
+falls does not hide it. The egress sees ``link_up`` one cycle late through
+``port_open``, so its stall timer can still count in the first cycle the link
+is down. The containment unit ignores a stall whose last counted cycle had
+``link_up`` low.
+
 Ingress
 -------
 

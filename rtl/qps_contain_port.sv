@@ -197,13 +197,17 @@ module qps_contain_port
       control <= (control & ~(write_mask & CTL_WRITABLE)) | (reg_data & write_mask & CTL_WRITABLE);
   end
 
-  // Qualify link-downs as surprises
+  // Qualify link-downs as surprises. Judge the controls over the cycles in which the link was
+  // up only, so that a containment latched in the cycle the link falls does not hide it.
   assign link_rise = link_up && !link_up_q;
   assign link_fall = !link_up && link_up_q;
   assign controls_quiet = fc_enable && !link_disable && !hot_reset && !link_disable_req &&
       !secondary_reset;
-  assign surprise = DOWN && link_fall && link_clean && controls_quiet;
-  assign stall_rise = DOWN && egress_stalled && !stalled_q;
+  assign surprise = DOWN && link_fall && link_clean;
+
+  // Take a stall only if the link was still up in the cycle the timer reached its limit,
+  // because the egress sees the link one cycle late
+  assign stall_rise = DOWN && egress_stalled && !stalled_q && link_up_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

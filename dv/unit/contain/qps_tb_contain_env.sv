@@ -436,8 +436,8 @@ module qps_tb_contain_env
       bit fall = !link && b.link_q;
       bit quiet = fc_enable[p] && !link_disable[p] && !hot_reset[p] && !link_disable_req_q[p] &&
           !secondary_reset_q[p];
-      bit surprise = down && fall && b.clean && quiet;
-      bit stall_rise = down && egress_stalled_q[p] && !b.stalled_q;
+      bit surprise = down && fall && b.clean;
+      bit stall_rise = down && egress_stalled_q[p] && !b.stalled_q && b.link_q;
       bit port_write = write && rport == p;
       logic [4:0] triggers = '0;
       bit release_port;
