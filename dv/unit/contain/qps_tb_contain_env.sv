@@ -197,6 +197,8 @@ module qps_tb_contain_env
   int unsigned                    containments;
   int unsigned                    releases;
   int unsigned                    surprises;
+  int unsigned                    surprises_at_close;
+  int unsigned                    stalls_after_fall;
   int unsigned                    messages;
   int unsigned                    log_reads;
   int unsigned                    full_seen;
@@ -463,6 +465,8 @@ module qps_tb_contain_env
       if (latch) containments++;
       if (release_port) releases++;
       if (surprise) surprises++;
+      if (surprise && !quiet) surprises_at_close++;
+      if (down && egress_stalled_q[p] && !b.stalled_q && !b.link_q) stalls_after_fall++;
       if (switch_count != 0) begin
         b.contained = 1'b0;
         b.trigger   = '0;
@@ -694,6 +698,9 @@ module qps_tb_contain_env
       end else begin
         link_delay[p] = 0;
         if ($urandom_range(0, (p == 0) ? 9000 : 500) == 0) link_up[p] <= 1'b0;
+
+        // Drop the link in the cycle after a stall, when the port latches containment
+        if (p != 0 && egress_stalled_q[p]) link_up[p] <= 1'b0;
       end
 
       // Ports drain for a while after they close
@@ -703,6 +710,9 @@ module qps_tb_contain_env
       ingress_quiescent[p] <= drain_left[p] == 0 && $urandom_range(0, 9) != 0;
       egress_drained[p] <= drain_left[p] == 0 && ($urandom_range(0, 9) != 0 || port_open[p]);
       egress_stalled[p] <= port_open[p] && $urandom_range(0, calm ? 3000 : 600) == 0;
+
+      // Raise a stall in the cycle after the link falls, as a timer that still saw the port open
+      if (p != 0 && !link_up_q[p] && port_open[p]) egress_stalled[p] <= 1'b1;
 
       // Link controls change rarely
       if ($urandom_range(0, 2000) == 0) secondary_reset[p] <= !secondary_reset_q[p];
@@ -801,6 +811,8 @@ module qps_tb_contain_env
     containments = 0;
     releases = 0;
     surprises = 0;
+    surprises_at_close = 0;
+    stalls_after_fall = 0;
     messages = 0;
     full_seen = 0;
     status_events = 0;
@@ -864,8 +876,13 @@ module qps_tb_contain_env
           surprises,
           messages
           ));
+    check(surprises_at_close > 0 && stalls_after_fall > 0, $sformatf(
+          "%0d surprise link-downs at a containment latch, %0d stalls after a link-down",
+          surprises_at_close, stalls_after_fall));
     $display("[%s] %0d containments, %0d releases, %0d surprise link-downs, %0d messages", NAME,
              containments, releases, surprises, messages);
+    $display("[%s] %0d surprise link-downs at a containment latch, %0d stalls after a link-down",
+             NAME, surprises_at_close, stalls_after_fall);
     done = 1'b1;
   endtask
 
