@@ -259,9 +259,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Egress start after a bad release | suspected fault | On the tree before the merge of the INTx and read-claim changes, with the egress unit testbench of that time, seed 1 showed the storage upstream egress present the sop of a TLP (919) in cycle 4,098 as a new beat, after the previous beat was accepted, while it had released that TLP as bad in cycle 4,097. The specification allows the sop of a bad TLP only if the egress had presented it before the tail turned bad, and the unit testbench now checks exactly that. The fetch stage is unchanged by the merge, so the fault may remain although seeds 1 to 7 of the egress unit testbench pass on the current tree. How the released context reaches the build stage has not been isolated. |
 | Unit testbench `egress`, seed 31 | weakness | Outside the suite's seeds, the storage upstream egress does not report drained within 5,000 cycles of a close, so the testbench flags that the port did not drain. At the time-out the egress was still popping and unwinding, and 26 TLPs, most of them from the generator source, were queued toward the closed port, because the sources keep enqueuing while it is closed. Whether the unwind rate of one context after each header read is too slow for the containment bound, or the stimulus simply never lets the queue empty, has not been isolated. |
 | Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until the store has read their line list. The store fetches the next entry to dispose of while it frees the lines of the last one, so it keeps up with a run of such TLPs as long as its header read port is not contended. The ingress unit testbench holds every posted header credit but one, sends 12 nullified posted writes of six or seven beats, and then sends a write on the last credit. On seeds 1 to 3, for all three ingress configurations, the class reaches all of its entries (header credits plus the two spares) at the peak, and the last write is stored and delivered. With the former slow disposal, which held an entry until its last line was freed, the same run on seeds 1 and 2 trips the ingress assertion that a class holds no more entries than its credits in use plus the spares, in the storage upstream ingress. The rate is not proved. Egress readers share the read port through a round-robin arbiter, and an x8 nullified TLP can hold as many lines as beats, so a run that meets heavy reader traffic could still fall behind and drop a TLP within credits as OVERFLOW (found by reasoning, not seen in a test). |
-| `random_events` (storage seed 8) | failing test | A malformed TLP contains port 1, and a 121-dword write whose sop arrived three cycles after the trigger is cut off when the containment takes the link down. The specification makes a TLP that its link-down cuts nullified without a record, ahead of the contained-at-sop rule, but the switch logs it as CONTAINED, so QPS_REASON_COUNT5 of bridge 1 reads one higher than the model. Seeds 10 and 19, outside the suite, fail the same way on port 3 and on port 1, where seed 19 ends the TLP with a nullified eop before the link-down. |
 | `random_events` (storage seed 3) | failing test | After the drain, bridge 2 reads QPS_LOG_FULL_DROPS and its CONTAINED record counter one higher than the model predicts. Not isolated between model and RTL. CONTAINED records are written by the ingress. The run began to fail when the egress started holding the sop for its first lines, which moved the timing of the run. Seed 2 showed a similar one-record difference before (bridge 1, UNEXPECTED_CPL, one lower) and passes since, so the underlying difference is likely still present. The accelerator seeds and the storage seeds 1 and 2 pass. A TLP that follows a malformed or overflowing TLP is now dropped as CONTAINED from the trigger cycle, because the ingress closes itself on its own trigger. |
-| `trigger_mid_drain` (both) | failing test | A TLP that is being received when a stall trigger contains its port is logged as CONTAINED. When the containment's link-down cuts it, the specification makes it nullified without a record, and when its malformed tail arrives while the port is contained, it must be dropped as MALFORMED. |
 | `two_triggers_one_cycle` (both) | failing test | The test sweeps a malformed eop and then a surprise link-down of port 1 across the window of a stall trigger, one cycle at a time. A malformed TLP latches containment about five cycles after its eop, later than the specification's trigger cycle, so a malformed eop one to five cycles before the earliest stall cycle gives the stall bit in TRIGGER, no offset inside the window gives both bits, and six cycles before it the STALL error kind is set although only the malformed trigger latched. A surprise link-down one cycle before the stall trigger also leaves STALL set, because the stall timer still runs a cycle after the port closed, and one cycle after the stall trigger, before dn_link_disable rises, it sets no SURPRISE_DOWN. The run stops at the first round that the model cannot settle, which is that last case, or the malformed eop two cycles into the window while the write open at the stall trigger is still logged CONTAINED (see `trigger_mid_drain`). Rounds beyond the stop can be run alone with `+sweep`, `+sweep_from` and `+sweep_to`. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
@@ -274,5 +272,5 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Timing closure | not measured | The last complete `make synth` missed 575 MHz at the slow corner by 5.7 ps on 3 endpoints of the storage build, all on the path from the header store's slow-path cursor (`u_store.slow_cur`) to the data credit allocation (`u_credit.data_alloc`) of an x4 ingress, 26 cells deep, and the accelerator build met it with 67.8 ps. The credit manager now registers every return before its shrink decision and allocation adders, and the slow disposal returns credits from its own registers, so that path has a register stage. `make synth` on this RTL did not complete, because both builds ran past the script's 3,600 s limit for one synthesis while the machine was shared with other builds, so whether both builds now meet the target is not known. Timing is after synthesis only, with no placement, clock tree or routing, and `make pnr` has not been run. |
 | Reset of egress data registers | partial | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs. The egress fetch stage still resets its context records, its line-read pipeline and the fields of its release, answer and record outputs. |
 | CI time on two cores | target missed | On two cores `bash .ci/run` took 2,822 s for the whole run and 1,539 s for lint, elab and test, against 30 and 10 minutes. It used 5,433 CPU seconds. The largest costs are the 30 mutant builds (2,168 s, of which the 7 ingress rows took 1,482 s because each repeats a Verilator translation of the ingress testbench of 107 to 197 s) and the unit testbench builds of ingress (500 s) and egress (486 s). |
-| Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The top-level model accepts both outcomes for a TLP toward a port near its link-up, in a window it derives from the TLP's sop and the TLPs it saw routed toward the closed port (see the verification document). The window rests on a routing time of at most 32 cycles after the sop, which the specification does not state, and a broadcast near a link-up is not given both outcomes, because the random tests send none. |
+| Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The interface specification (Containment) states this rule, so the RTL meets it, and a bound on the wait would need a change to the specification. The top-level model accepts both outcomes for a TLP toward a port near its link-up, in a window it derives from the TLP's sop and the TLPs it saw routed toward the closed port (see the verification document). The window rests on a routing time of at most 32 cycles after the sop, which the specification does not state, and a broadcast near a link-up is not given both outcomes, because the random tests send none. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof. A reader's wait for a bank is not bounded by a proof either. A reader refused in one cycle ranks first in the next, but two such readers can still meet on one bank, and reads of eligible banks give way in the cycle after a writer waited. An x8 egress keeps its beats back to back through two waiting reads of one TLP and pauses at a third, as the accelerator `random` run on seed 2 did before a refused reader ranked first. |
