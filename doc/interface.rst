@@ -1073,7 +1073,12 @@ the sop of the oldest TLP waiting for the port. A stall sets the STALL error
 kind.
 
 On a trigger, CONTAINED and the trigger's TRIGGER bit are set, and the port
-closes. Triggers of the same cycle set their bits together. A trigger while
+closes. A surprise link-down or a stall takes effect in its cycle T. A
+poisoned posted write, a receiver overflow or a malformed TLP takes effect in
+cycle T + 6, because it is known only at the end of the receive checks.
+Triggers that take effect in the same cycle set their TRIGGER bits together,
+and the stall timer stops in the cycle a trigger takes effect. Every other
+rule of this section counts from T. A trigger while
 the port is already contained changes only the error status. TRIGGER keeps
 its value while the port is contained and is cleared by the write that
 releases the port, in the same cycle as CONTAINED, or by rst_n or a hot

@@ -131,8 +131,10 @@ window.
 ``two_triggers_one_cycle`` places a second trigger of port 1 at every cycle
 of that window. In each round two reads of the root complex reach the drive,
 two more wait for non-posted credits, and the stall timer runs out with a
-timeout of 200 cycles. The other trigger is placed so that the switch sees it
-at one offset, from 4 cycles before the window to 4 cycles after it. The
+timeout of 200 cycles. The other trigger is placed so that it takes effect at
+one offset, from 4 cycles before the window to 4 cycles after it. A
+malformed TLP takes effect 6 cycles after the switch sees its eop, so its eop
+is placed 6 cycles earlier. The
 first sweep uses the malformed eop of a write that started before the window,
 with the drive's link held up long enough for the eop to arrive. The second
 sweep uses a surprise link-down. After each round the test clears the error

@@ -1721,6 +1721,8 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
   localparam int READS = 4;
   localparam int TIMEOUT = 200;
   localparam int MARGIN = 4;
+  // A receive trigger takes effect this many cycles after its eop
+  localparam int RECEIVE_TAKE = 6;
   int port;
   int host_writes;
 
@@ -1772,6 +1774,7 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
     longint earliest;
     longint latest;
     longint seen;
+    longint taken;
     longint bound;
     longint last_answer;
     int owed;
@@ -1853,6 +1856,8 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
                    label, last_accept[port], reads[2].start_cycle + 1, earliest, latest,
                    trigger_name(other), seen, seen - earliest));
 
+    taken = (other == TRIGGER_MALFORMED) ? seen + RECEIVE_TAKE : seen;
+
     // Let the drain answer the waiting reads
     while (qps_report::cycle < latest + 20) env.wait_cycles(1);
     wait_answers(first_tag, READS);
@@ -1862,17 +1867,17 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
     read_bridge(port, REG_CTN_STS, status);
     read_bridge(port, REG_ERR_STS, errors);
     bits = status[5:1];
-    offsets.push_back(int'(seen - earliest));
+    offsets.push_back(int'(taken - earliest));
     triggers.push_back(bits);
     note($sformatf("%s: QPS_CTN_STS %03h, QPS_ERR_STS %02h, link_disable rose in cycle %0d (%0d)",
                    label, status[9:0], errors[7:0], disable_rise[port], disable_rise[port] - earliest));
     check(status[0], $sformatf("%s: CONTAINED is clear", label));
     check(bits == other_only || bits == stall_only || bits == (other_only | stall_only), $sformatf(
           "%s: TRIGGER is %05b", label, bits));
-    if (seen < earliest)
+    if (taken < earliest)
       check(bits == other_only, $sformatf(
             "%s: TRIGGER is %05b although the stall timer could not have expired yet", label, bits));
-    if (seen > latest)
+    if (taken > latest)
       check(bits == stall_only, $sformatf(
             "%s: TRIGGER is %05b although the stall trigger was due by cycle %0d", label, bits,
             latest));
@@ -1887,7 +1892,7 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
       check(errors[KIND_SURPRISE_DOWN], $sformatf("%s: SURPRISE_DOWN error kind is clear", label));
 
     // Bounds from the trigger cycle, which is the other trigger's if its bit is set
-    bound = bits[other] ? seen : ((seen - 1 < latest) ? seen - 1 : latest);
+    bound = bits[other] ? seen : ((taken - 1 < latest) ? taken - 1 : latest);
     check(last_accept[port] <= bound + 16, $sformatf(
           "%s: port %0d accepted a transmit beat in cycle %0d, trigger by cycle %0d", label, port,
           last_accept[port], bound));
@@ -1986,7 +1991,9 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
       note($sformatf("%s swept from offset %0d to %0d of the stall window", trigger_name(sweep[s]),
                      first, last));
       for (int offset = first; offset <= last && !stopped; offset++) begin
-        round(sweep[s], offset, 8'h40 + 4 * ((offset - first) % 48));
+        // Place a malformed eop so that it takes effect at the offset
+        int shift = (sweep[s] == TRIGGER_MALFORMED) ? RECEIVE_TAKE : 0;
+        round(sweep[s], offset - shift, 8'h40 + 4 * ((offset - first) % 48));
 
         // A register read that disagreed with the model stays expected, so every later settle
         // would wait for its full limit
