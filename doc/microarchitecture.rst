@@ -492,3 +492,50 @@ Counting each line as two beats that arrive at 0.856 beats per cycle at the
 latest, its last 3 lines arrive within 8 cycles of the threshold, two cycles
 before they are needed. The rule adds latency only on the paths from a slower
 source.
+
+Bad tails
+~~~~~~~~~
+
+A context whose tail turns bad (nullified, malformed or bad) is released at
+once, oldest first, without waiting for transmit ready. Only a context with a
+line read still waiting for its grant is held back, because the request
+names one of its lines. The release counts a line freed in the same cycle and
+restores the credits of the TLP.
+
+The beat stage starts a TLP only while the registered tail state of its
+context is open or good and the context is not done. The release reads the
+same registered state and marks the context done in the cycle it drives
+``release_out``, so a context can never start in or after the cycle of its
+release. A TLP whose sop was loaded before its bad state was registered ends
+with one nullified eop beat. If transmit ready is low at the release, the sop
+that is already presented is held until it is accepted, and the nullified eop
+follows it.
+
+Closing
+~~~~~~~
+
+While the port closes, the scheduler moves every queued token into the ring
+as a drain, one per cycle while the ring has room. The fetch stage reads the
+header of each context and unwinds the oldest one in the cycle its header is
+in. A request goes to the generator, a good posted TLP or completion is
+released with a PORT_CLOSED record, and any other TLP is released without
+one, as abandoned while its tail is open. A context with no line in flight or
+buffered leaves the ring in the cycle it is unwound. Only a request waits for
+a busy generator.
+
+A context then stays in the ring for five cycles (pick, header request,
+two cycles of header read, unwind), so the four contexts drain about four
+tokens every five cycles while every header read is granted at once.
+
+Reset
+~~~~~
+
+The fetch stage resets only its valid bits, pointers, counters and flags: the
+ring pointers, the context valids, the per-context tail state, flags and line
+counters, the request and pipeline valids, the lookahead count, the beat
+index and the valids of ``release_out``, ``line_free``, ``gen_req``,
+``log_rec`` and the credit restore. The token, header fields and line indices
+of each context, the header and line read addresses and their context tags,
+and the data fields of those outputs are loaded before their valid is set
+and are not reset. Every reader qualifies them with a valid bit or a ring
+pointer.

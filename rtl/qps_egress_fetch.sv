@@ -121,6 +121,36 @@ module qps_egress_fetch
     logic                                         lost;
   } ctx_t;
 
+  // Flags and counters of a context, reset
+  typedef struct packed {
+    logic                    drain;
+    logic                    hdr_granted;
+    logic                    hdr_valid;
+    logic                    seen;
+    logic                    tail_seen;
+    qps_tail_e               state;
+    logic [QPS_LCOUNT_W-1:0] count;
+    logic [QPS_LCOUNT_W-1:0] issued;
+    logic [QPS_LCOUNT_W-1:0] responded;
+    logic [QPS_LCOUNT_W-1:0] consumed;
+    logic [QPS_LCOUNT_W-1:0] freed;
+    logic                    done;
+    logic                    lost;
+  } ctx_state_t;
+
+  // Token and header fields of a context, written before they are read
+  typedef struct packed {
+    logic [QPS_SRC_W-1:0]                         src;
+    qps_class_e                                   cls;
+    token_t                                       token;
+    logic                                         hdr4;
+    logic                                         inline_body;
+    logic                                         cfg_write;
+    logic [BEAT_CNT_W-1:0]                        beats;
+    logic [QPS_DWORDS_W-1:0]                      last_dwords;
+    logic [QPS_MAX_TLP_LINES-1:0][QPS_LINE_W-1:0] lines;
+  } ctx_data_t;
+
   typedef struct packed {
     logic [QPS_LINE_BITS-1:0] data;
     logic [CTX_W-1:0]         ctx;
@@ -139,6 +169,8 @@ module qps_egress_fetch
 
   // Context ring
   logic [   CTX_DEPTH-1:0] ctx_valid;
+  ctx_state_t              ctx_state      [CTX_DEPTH];
+  ctx_data_t               ctx_data       [CTX_DEPTH];
   ctx_t                    ctx            [CTX_DEPTH];
   logic [QPS_HDR_BITS-1:0] ctx_hdr        [CTX_DEPTH];
   logic [            31:0] ctx_inline     [CTX_DEPTH];
@@ -153,6 +185,34 @@ module qps_egress_fetch
 
   assign alloc_ptr_next = alloc_ptr + PTR_W'(pick_valid);
   assign head_ptr_next  = head_ptr + PTR_W'(retire);
+
+  // Join the two halves of each context
+  always_comb begin
+    for (int i = 0; i < CTX_DEPTH; i++) begin
+      ctx[i].src = ctx_data[i].src;
+      ctx[i].cls = ctx_data[i].cls;
+      ctx[i].token = ctx_data[i].token;
+      ctx[i].drain = ctx_state[i].drain;
+      ctx[i].hdr_granted = ctx_state[i].hdr_granted;
+      ctx[i].hdr_valid = ctx_state[i].hdr_valid;
+      ctx[i].seen = ctx_state[i].seen;
+      ctx[i].hdr4 = ctx_data[i].hdr4;
+      ctx[i].inline_body = ctx_data[i].inline_body;
+      ctx[i].cfg_write = ctx_data[i].cfg_write;
+      ctx[i].beats = ctx_data[i].beats;
+      ctx[i].last_dwords = ctx_data[i].last_dwords;
+      ctx[i].tail_seen = ctx_state[i].tail_seen;
+      ctx[i].state = ctx_state[i].state;
+      ctx[i].count = ctx_state[i].count;
+      ctx[i].lines = ctx_data[i].lines;
+      ctx[i].issued = ctx_state[i].issued;
+      ctx[i].responded = ctx_state[i].responded;
+      ctx[i].consumed = ctx_state[i].consumed;
+      ctx[i].freed = ctx_state[i].freed;
+      ctx[i].done = ctx_state[i].done;
+      ctx[i].lost = ctx_state[i].lost;
+    end
+  end
 
   // Header read requests, one outstanding grant per cycle
   logic                             hreq_valid;
@@ -184,30 +244,28 @@ module qps_egress_fetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hreq_valid <= 1'b0;
-      hreq_store <= '0;
-      hreq_entry <= '0;
-      hreq_ctx <= '0;
+      hreq_valid  <= 1'b0;
       hpipe_valid <= '0;
-      hpipe_ctx <= '{default: '0};
     end else begin
-      if (hdr_load) begin
-        hreq_valid <= 1'b1;
-        hreq_ctx   <= slot(hdr_ptr);
-        if (hdr_pending) begin
-          hreq_store <= ctx[slot(hdr_ptr)].src;
-          hreq_entry <= ctx[slot(hdr_ptr)].token.entry;
-        end else begin
-          hreq_store <= pick_src;
-          hreq_entry <= pick_token.entry;
-        end
-      end else if (hdr_grant) begin
-        hreq_valid <= 1'b0;
-      end
-      hpipe_valid  <= {hpipe_valid[QPS_HDR_RD_LAT-2:0], hdr_grant};
-      hpipe_ctx[0] <= hreq_ctx;
-      for (int k = 1; k < QPS_HDR_RD_LAT; k++) hpipe_ctx[k] <= hpipe_ctx[k-1];
+      if (hdr_load) hreq_valid <= 1'b1;
+      else if (hdr_grant) hreq_valid <= 1'b0;
+      hpipe_valid <= {hpipe_valid[QPS_HDR_RD_LAT-2:0], hdr_grant};
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hdr_load) begin
+      hreq_ctx <= slot(hdr_ptr);
+      if (hdr_pending) begin
+        hreq_store <= ctx[slot(hdr_ptr)].src;
+        hreq_entry <= ctx[slot(hdr_ptr)].token.entry;
+      end else begin
+        hreq_store <= pick_src;
+        hreq_entry <= pick_token.entry;
+      end
+    end
+    hpipe_ctx[0] <= hreq_ctx;
+    for (int k = 1; k < QPS_HDR_RD_LAT; k++) hpipe_ctx[k] <= hpipe_ctx[k-1];
   end
 
   // Header fields needed by the beat stage
@@ -284,10 +342,16 @@ module qps_egress_fetch
         && ctx[lrsp_ctx].cls != QPS_CLS_NP;
   end
 
+  logic                  free_valid;
+  logic [QPS_LINE_W-1:0] free_line;
+
   always_comb begin
     line_rd_req = '0;
     line_rd_req.valid = lreq_valid;
     line_rd_req.line = lreq_line;
+    line_free = '0;
+    line_free.valid = free_valid;
+    line_free.line = free_line;
   end
 
   // Line buffer
@@ -340,33 +404,30 @@ module qps_egress_fetch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lreq_valid <= 1'b0;
-      lreq_line <= '0;
-      lreq_ctx <= '0;
       lb_used <= '0;
       lpipe_valid <= '0;
-      lpipe_ctx <= '{default: '0};
-      lpipe_line <= '{default: '0};
-      line_free <= '0;
+      free_valid <= 1'b0;
     end else begin
-      if (fetch_issue) begin
-        lreq_valid <= 1'b1;
-        lreq_line  <= ctx[fetch_ctx].lines[ctx[fetch_ctx].issued];
-        lreq_ctx   <= fetch_ctx;
-      end else if (line_grant) begin
-        lreq_valid <= 1'b0;
-      end
+      if (fetch_issue) lreq_valid <= 1'b1;
+      else if (line_grant) lreq_valid <= 1'b0;
       lb_used <= lb_used + LB_COUNT_W'(fetch_issue) - LB_COUNT_W'(lb_pop);
       lpipe_valid <= {lpipe_valid[QPS_BUF_RD_LAT-2:0], line_grant};
-      lpipe_ctx[0] <= lreq_ctx;
-      lpipe_line[0] <= lreq_line;
-      for (int k = 1; k < QPS_BUF_RD_LAT; k++) begin
-        lpipe_ctx[k]  <= lpipe_ctx[k-1];
-        lpipe_line[k] <= lpipe_line[k-1];
-      end
-      line_free <= '0;
-      line_free.valid <= free_now;
-      line_free.line <= lpipe_line[QPS_BUF_RD_LAT-1];
+      free_valid <= free_now;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_issue) begin
+      lreq_line <= ctx[fetch_ctx].lines[ctx[fetch_ctx].issued];
+      lreq_ctx  <= fetch_ctx;
+    end
+    lpipe_ctx[0]  <= lreq_ctx;
+    lpipe_line[0] <= lreq_line;
+    for (int k = 1; k < QPS_BUF_RD_LAT; k++) begin
+      lpipe_ctx[k]  <= lpipe_ctx[k-1];
+      lpipe_line[k] <= lpipe_line[k-1];
+    end
+    free_line <= lpipe_line[QPS_BUF_RD_LAT-1];
   end
 
   // Beat stage
@@ -491,6 +552,19 @@ module qps_egress_fetch
   end
 
   // Unwind of a closed port, one context per cycle from the oldest
+  logic                          release_valid;
+  logic [         QPS_SRC_W-1:0] release_store;
+  logic [       QPS_ENTRY_W-1:0] release_entry;
+  logic [      QPS_LCOUNT_W-1:0] release_freed;
+  logic                          release_abandoned;
+  logic                          gen_valid;
+  logic [        QPS_PORT_W-1:0] gen_src;
+  logic [       QPS_ENTRY_W-1:0] gen_entry;
+  qps_cpl_status_e               gen_status;
+  logic                          gen_passes_posted;
+  logic                          log_valid;
+  logic [        QPS_PORT_W-1:0] log_port;
+  logic [      QPS_HDR_BITS-1:0] log_hdr;
   logic [CTX_W-1:0] head_ctx;
   logic             head_exists;
   logic             unwind;
@@ -501,10 +575,12 @@ module qps_egress_fetch
 
   assign head_ctx = slot(head_ptr);
   assign head_exists = head_ptr != alloc_ptr;
-  assign gen_busy = gen_req.valid && !gen_req_ready;
+  assign gen_busy = gen_valid && !gen_req_ready;
   assign tx_idle = !tx_busy && !build_started && !nullify_owed;
 
-  // Every request goes to the generator, which waits for its tail
+  // Every request goes to the generator, which waits for its tail. Only a request waits for a
+  // busy generator. An unwound context with no line in flight or buffered retires in the same
+  // cycle, so that a closed port drains close to one token per cycle.
   always_comb begin
     // Each stage reads only some fields of its context
     /* verilator lint_off UNUSEDSIGNAL */
@@ -512,132 +588,140 @@ module qps_egress_fetch
     /* verilator lint_on UNUSEDSIGNAL */
     hc = ctx[head_ctx];
     unwind = closing && tx_idle && head_exists && !hc.done && hc.hdr_valid
-        && hc.issued == hc.responded && !gen_busy;
+        && hc.issued == hc.responded && !(gen_busy && hc.cls == QPS_CLS_NP);
     unwind_gen = unwind && hc.cls == QPS_CLS_NP;
     unwind_log = unwind && !unwind_gen && hc.tail_seen && hc.state == QPS_TAIL_GOOD
         && !hc.token.shared;
-    retire = head_exists && hc.done && hc.consumed == hc.issued;
+    retire = head_exists && (hc.done || unwind) && hc.consumed == hc.issued;
   end
 
   // Release, restore, answer and record
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_out <= '0;
+      release_valid <= 1'b0;
       restore_valid <= 1'b0;
-      restore_cls <= QPS_CLS_P;
-      restore_data <= '0;
-      gen_req <= '0;
-      log_rec <= '0;
+      gen_valid <= 1'b0;
+      log_valid <= 1'b0;
     end else begin
-      release_out <= '0;
-      if (deliver) begin
-        release_out.valid <= 1'b1;
-        release_out.store <= ctx[accept_ctx].src;
-        release_out.entry <= ctx[accept_ctx].token.entry;
-        release_out.freed <= ctx[accept_ctx].freed;
-      end else if (bad_release) begin
-        release_out.valid <= 1'b1;
-        release_out.store <= ctx[bad_ctx].src;
-        release_out.entry <= ctx[bad_ctx].token.entry;
-        release_out.freed <= ctx[bad_ctx].freed + QPS_LCOUNT_W'(free_now && lrsp_ctx == bad_ctx);
-      end else if (unwind && !unwind_gen) begin
-        release_out.valid <= 1'b1;
-        release_out.store <= ctx[head_ctx].src;
-        release_out.entry <= ctx[head_ctx].token.entry;
-        release_out.freed <= ctx[head_ctx].freed;
-        release_out.abandoned <= !ctx[head_ctx].tail_seen;
-      end
-
-      restore_valid <= 1'b0;
-      if (bad_release && !ctx[bad_ctx].drain) begin
-        restore_valid <= 1'b1;
-        restore_cls   <= ctx[bad_ctx].cls;
-        restore_data  <= ctx[bad_ctx].token.data_credits;
-      end else if (unwind && !ctx[head_ctx].drain) begin
-        restore_valid <= 1'b1;
-        restore_cls   <= ctx[head_ctx].cls;
-        restore_data  <= ctx[head_ctx].token.data_credits;
-      end
-
-      if (unwind_gen) begin
-        gen_req <= '0;
-        gen_req.valid <= 1'b1;
-        gen_req.src <= QPS_PORT_W'(ctx[head_ctx].src);
-        gen_req.entry <= ctx[head_ctx].token.entry;
-        gen_req.status <= contain_ca ? QPS_CPL_CA : QPS_CPL_UR;
-        gen_req.passes_posted <= ctx[head_ctx].cfg_write;
-      end else if (gen_req_ready) begin
-        gen_req.valid <= 1'b0;
-      end
-
-      log_rec <= '0;
-      if (unwind_log) begin
-        log_rec.valid <= 1'b1;
-        log_rec.port <= (32'(ctx[head_ctx].src) == GEN) ? GEN_LOG_PORT
-            : QPS_PORT_W'(ctx[head_ctx].src);
-        log_rec.reason <= QPS_RSN_PORT_CLOSED;
-        log_rec.hdr <= ctx_hdr[head_ctx];
-      end
+      release_valid <= deliver || bad_release || (unwind && !unwind_gen);
+      restore_valid <= (bad_release && !ctx[bad_ctx].drain) || (unwind && !ctx[head_ctx].drain);
+      if (unwind_gen) gen_valid <= 1'b1;
+      else if (gen_req_ready) gen_valid <= 1'b0;
+      log_valid <= unwind_log;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (deliver) begin
+      release_store <= ctx[accept_ctx].src;
+      release_entry <= ctx[accept_ctx].token.entry;
+      release_freed <= ctx[accept_ctx].freed;
+      release_abandoned <= 1'b0;
+    end else if (bad_release) begin
+      release_store <= ctx[bad_ctx].src;
+      release_entry <= ctx[bad_ctx].token.entry;
+      release_freed <= ctx[bad_ctx].freed + QPS_LCOUNT_W'(free_now && lrsp_ctx == bad_ctx);
+      release_abandoned <= 1'b0;
+    end else if (unwind && !unwind_gen) begin
+      release_store <= ctx[head_ctx].src;
+      release_entry <= ctx[head_ctx].token.entry;
+      release_freed <= ctx[head_ctx].freed;
+      release_abandoned <= !ctx[head_ctx].tail_seen;
+    end
+
+    if (bad_release) begin
+      restore_cls  <= ctx[bad_ctx].cls;
+      restore_data <= ctx[bad_ctx].token.data_credits;
+    end else if (unwind) begin
+      restore_cls  <= ctx[head_ctx].cls;
+      restore_data <= ctx[head_ctx].token.data_credits;
+    end
+
+    if (unwind_gen) begin
+      gen_src <= QPS_PORT_W'(ctx[head_ctx].src);
+      gen_entry <= ctx[head_ctx].token.entry;
+      gen_status <= contain_ca ? QPS_CPL_CA : QPS_CPL_UR;
+      gen_passes_posted <= ctx[head_ctx].cfg_write;
+    end
+
+    if (unwind_log) begin
+      log_port <= (32'(ctx[head_ctx].src) == GEN) ? GEN_LOG_PORT : QPS_PORT_W'(ctx[head_ctx].src);
+      log_hdr  <= ctx_hdr[head_ctx];
+    end
+  end
+
+  always_comb begin
+    release_out = '0;
+    release_out.valid = release_valid;
+    release_out.store = release_store;
+    release_out.entry = release_entry;
+    release_out.freed = release_freed;
+    release_out.abandoned = release_abandoned;
+
+    gen_req = '0;
+    gen_req.valid = gen_valid;
+    gen_req.src = gen_src;
+    gen_req.entry = gen_entry;
+    gen_req.status = gen_status;
+    gen_req.passes_posted = gen_passes_posted;
+
+    log_rec = '0;
+    log_rec.valid = log_valid;
+    log_rec.port = log_port;
+    log_rec.reason = QPS_RSN_PORT_CLOSED;
+    log_rec.hdr = log_hdr;
   end
 
   // Context state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_valid <= '0;
-      for (int i = 0; i < CTX_DEPTH; i++) ctx[i] <= '0;
+      for (int i = 0; i < CTX_DEPTH; i++) ctx_state[i] <= '0;
     end else begin
       for (int i = 0; i < CTX_DEPTH; i++) begin
         if (pick_valid && slot(alloc_ptr) == CTX_W'(i)) begin
           ctx_valid[i] <= 1'b1;
-          ctx[i] <= '0;
-          ctx[i].src <= pick_src;
-          ctx[i].cls <= pick_cls;
-          ctx[i].token <= pick_token;
-          ctx[i].drain <= pick_drain;
-          ctx[i].state <= QPS_TAIL_OPEN;
+          ctx_state[i] <= '0;
+          ctx_state[i].drain <= pick_drain;
+          ctx_state[i].state <= QPS_TAIL_OPEN;
         end else begin
-          if (hdr_grant && hreq_ctx == CTX_W'(i)) ctx[i].hdr_granted <= 1'b1;
+          if (hdr_grant && hreq_ctx == CTX_W'(i)) ctx_state[i].hdr_granted <= 1'b1;
 
           if (snoop_hit[i]) begin
-            ctx[i].seen <= 1'b1;
-            ctx[i].count <= snoop_live[i].count;
-            ctx[i].lines <= snoop_live[i].lines;
-            ctx[i].state <= snoop_live[i].state;
-            ctx[i].tail_seen <= snoop_live[i].state != QPS_TAIL_OPEN;
+            ctx_state[i].seen <= 1'b1;
+            ctx_state[i].count <= snoop_live[i].count;
+            ctx_state[i].state <= snoop_live[i].state;
+            ctx_state[i].tail_seen <= snoop_live[i].state != QPS_TAIL_OPEN;
           end
 
           if (hrsp_now && hrsp_ctx == CTX_W'(i)) begin
-            ctx[i].hdr_valid <= 1'b1;
-            ctx[i].hdr4 <= rsp_hdr4;
-            ctx[i].beats <= rsp_beats;
-            ctx[i].last_dwords <= rsp_last;
-            ctx[i].inline_body <= ctx[i].token.lines == '0 && rsp_body == 12'd1;
-            ctx[i].cfg_write <= rsp_cfg_write;
+            ctx_state[i].hdr_valid <= 1'b1;
             if (32'(ctx[i].src) == GEN) begin
               // Generator entries are complete when enqueued
-              ctx[i].tail_seen <= 1'b1;
-              ctx[i].state <= QPS_TAIL_GOOD;
-              ctx[i].count <= '0;
+              ctx_state[i].tail_seen <= 1'b1;
+              ctx_state[i].state <= QPS_TAIL_GOOD;
+              ctx_state[i].count <= '0;
             end else if (hrsp.final_valid && !ctx[i].tail_seen) begin
-              ctx[i].tail_seen <= 1'b1;
-              ctx[i].state <= hrsp.lines.state;
-              ctx[i].count <= hrsp.lines.count;
-              ctx[i].lines <= hrsp.lines.lines;
+              ctx_state[i].tail_seen <= 1'b1;
+              ctx_state[i].state <= hrsp.lines.state;
+              ctx_state[i].count <= hrsp.lines.count;
             end
           end
 
-          if (fetch_issue && fetch_ctx == CTX_W'(i)) ctx[i].issued <= ctx[i].issued + 1'b1;
+          if (fetch_issue && fetch_ctx == CTX_W'(i))
+            ctx_state[i].issued <= ctx_state[i].issued + 1'b1;
           if (lrsp_now && lrsp_ctx == CTX_W'(i)) begin
-            ctx[i].responded <= ctx[i].responded + 1'b1;
-            if (free_now) ctx[i].freed <= ctx[i].freed + 1'b1;
+            ctx_state[i].responded <= ctx_state[i].responded + 1'b1;
+            if (free_now) ctx_state[i].freed <= ctx_state[i].freed + 1'b1;
           end
-          if (lb_pop && lb_head.ctx == CTX_W'(i)) ctx[i].consumed <= ctx[i].consumed + 1'b1;
+          if (lb_pop && lb_head.ctx == CTX_W'(i))
+            ctx_state[i].consumed <= ctx_state[i].consumed + 1'b1;
 
           if ((deliver && accept_ctx == CTX_W'(i)) || (bad_release && bad_ctx == CTX_W'(i))
               || (unwind && head_ctx == CTX_W'(i)))
-            ctx[i].done <= 1'b1;
-          if (deliver_miss && accept_ctx == CTX_W'(i)) ctx[i].lost <= 1'b1;
+            ctx_state[i].done <= 1'b1;
+          if (deliver_miss && accept_ctx == CTX_W'(i)) ctx_state[i].lost <= 1'b1;
 
           if (retire && head_ctx == CTX_W'(i)) ctx_valid[i] <= 1'b0;
         end
@@ -645,8 +729,27 @@ module qps_egress_fetch
     end
   end
 
+  // Context data, header copy and inline dword
   always_ff @(posedge clk) begin
     for (int i = 0; i < CTX_DEPTH; i++) begin
+      if (pick_valid && slot(alloc_ptr) == CTX_W'(i)) begin
+        ctx_data[i].src   <= pick_src;
+        ctx_data[i].cls   <= pick_cls;
+        ctx_data[i].token <= pick_token;
+      end else begin
+        if (snoop_hit[i]) ctx_data[i].lines <= snoop_live[i].lines;
+
+        if (hrsp_now && hrsp_ctx == CTX_W'(i)) begin
+          ctx_data[i].hdr4 <= rsp_hdr4;
+          ctx_data[i].beats <= rsp_beats;
+          ctx_data[i].last_dwords <= rsp_last;
+          ctx_data[i].inline_body <= ctx[i].token.lines == '0 && rsp_body == 12'd1;
+          ctx_data[i].cfg_write <= rsp_cfg_write;
+          if (32'(ctx[i].src) != GEN && hrsp.final_valid && !ctx[i].tail_seen)
+            ctx_data[i].lines <= hrsp.lines.lines;
+        end
+      end
+
       if (hrsp_now && hrsp_ctx == CTX_W'(i)) begin
         ctx_hdr[i] <= hrsp.hdr.hdr;
         ctx_inline[i] <= hrsp.hdr.inline_dw;
@@ -673,7 +776,7 @@ module qps_egress_fetch
     end
   end
 
-  assign idle = (head_ptr == alloc_ptr) && !tx_busy && !nullify_owed && !gen_req.valid;
+  assign idle = (head_ptr == alloc_ptr) && !tx_busy && !nullify_owed && !gen_valid;
 
 `ifndef SYNTHESIS
   logic [PTR_W-1:0] ring_count;

@@ -249,7 +249,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | `make coverage` | target not measured | The coverage builds and runs have not completed, so no line or branch figure exists, and the target is not in CI. A probe with `smoke` alone (storage, seed 1) gave 85.9 percent of lines and 75.2 percent of branches. The testbench and RTL contain no SystemVerilog cover points, so that part of the target is missed. |
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
 | Timing closure, storage build | target missed | `make synth` on this RTL misses 575 MHz at the slow corner by 5.7 ps on 3 endpoints of the storage build, all on the path from the header store's slow-path cursor (`u_store.slow_cur`) to the data credit allocation (`u_credit.data_alloc`) of an x4 ingress, 26 cells deep. The accelerator build meets it with 67.8 ps. The RTL before the ingress self-close and the bank read claim met it in both builds (storage 5.0 ps, accelerator 38.2 ps). The path needs one more register stage. Timing is after synthesis only, with no placement, clock tree or routing, and `make pnr` has not been run. |
-| Reset of egress data registers | partial | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs. The egress fetch stage still resets its context records, its line-read pipeline and the fields of its release, answer and record outputs. |
+| Reset of egress data registers | check not run | The egress fetch stage now resets only its valid bits, pointers, counters and context flags, like the other units. `make synth`, which reports every pin a reset synchronizer reaches, has not been run since that change. |
 | CI time on two cores | not measured | `bash .ci/run` took 1,075 s on 8 cores (lint, elab and test 599 s). It used 117 minutes of CPU, so on a two-core machine it would take about an hour, over the thirty minutes of the whole run and the ten of lint, test and elab. |
 | Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The top-level model decides forward or answer from the link state when a TLP is received and does not yet accept both outcomes near a link-up, as the specification allows. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof. A reader's wait for a bank is not bounded by a proof either, because x4 readers give way to the x8 reader and reads of eligible banks give way in the cycle after a writer waited. |
