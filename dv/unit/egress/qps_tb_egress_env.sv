@@ -20,12 +20,17 @@ module qps_tb_egress_env
   localparam int unsigned WIDTH = qps_port_width(CFG, PORT);
   localparam int unsigned BEAT_DW = WIDTH / 32;
   localparam int unsigned ENTRIES = 1 << QPS_ENTRY_W;
-  localparam int unsigned MAXT = 12000;
+  localparam int unsigned MAXT = 16000;
   localparam int unsigned MAX_BYTES = 16 + QPS_MAX_PAYLOAD_BYTES + 4;
   localparam int unsigned STALL_TIMEOUT = 300;
   localparam int unsigned BAD_RELEASE_CYCLES = 40;
   localparam real SHARE_TOLERANCE = 0.05;
   localparam int unsigned SHARE_WINDOW = 600;
+  localparam int unsigned CONTAIN_BOUND = 256;
+  localparam int unsigned CLOSED_TRAFFIC = 1000;
+
+  // Cycles the sources keep enqueuing toward a closed port (+closed_traffic=N)
+  int                 closed_traffic;
 
   // DUT
   logic                                 rst_n;
@@ -148,6 +153,8 @@ module qps_tb_egress_env
   bit                 t_intx         [       MAXT];
   bit                 t_evt          [       MAXT];
   longint             t_pop_cycle    [       MAXT];
+  int                 t_head_delay   [       MAXT];
+  longint             t_gen_cycle    [       MAXT];
   int                 pop_src        [          $];
   int                 pop_cls        [          $];
   int                 pop_entry      [          $];
@@ -226,6 +233,11 @@ module qps_tb_egress_env
   int          n_stall_bad;
   int          n_intx;
   int          n_intx_evt;
+  int          n_bad_pairs;
+  longint      last_bad_release;
+
+  // Bad tails timed to the header read
+  bit          head_window;
 
   // Weighted share windows
   bit          src_on         [NSRC];
@@ -280,6 +292,13 @@ module qps_tb_egress_env
         line_data[line][8*b+:8] = (index < body_bytes) ? t_bytes[id][hdr_bytes+index] : 8'($urandom);
       end
     end
+  endfunction
+
+  // A tail timed to the header read waits for it, or comes 400 cycles after the enqueue
+  function automatic bit tail_free(int id);
+    if (t_head_delay[id] < 0) return 1'b1;
+    if (t_hdr_cycle[id] >= 0) return cycle >= t_hdr_cycle[id] + t_head_delay[id];
+    return cycle >= t_enq_cycle[id] + 400;
   endfunction
 
   // The source gives back what the egress did not free
@@ -397,6 +416,9 @@ module qps_tb_egress_env
       payload = fixed_payload;
     end
 
+    // Short TLPs in the head window, so that bad ones meet in the context ring
+    if (head_window && payload > 16) payload = $urandom_range(1, 16);
+
     // Header dwords in specification order
     hdr = {$urandom, $urandom, $urandom, $urandom};
     dw0 = $urandom;
@@ -449,7 +471,19 @@ module qps_tb_egress_env
     // Tail plan
     t_plan[id] = QPS_TAIL_GOOD;
     t_bad_at[id] = t_nlines[id];
-    if (s != GEN && fixed_payload == 0 && !rate_on && $urandom_range(11) == 0) begin
+    t_head_delay[id] = -1;
+    if (head_window && s != GEN && !t_intx[id] && $urandom_range(1) == 0) begin
+      // Every line written, the tail turns bad 0 to 8 cycles after the header read. An INTx
+      // message is left out, because its header is read only once its tail is final.
+      case ($urandom_range(
+          2
+      ))
+        0: t_plan[id] = QPS_TAIL_NULLIFIED;
+        1: t_plan[id] = QPS_TAIL_MALFORMED;
+        default: t_plan[id] = QPS_TAIL_BAD;
+      endcase
+      t_head_delay[id] = $urandom_range(8);
+    end else if (s != GEN && fixed_payload == 0 && !rate_on && $urandom_range(11) == 0) begin
       case ($urandom_range(
           2
       ))
@@ -486,6 +520,7 @@ module qps_tb_egress_env
     t_enq_cycle[id] = cycle;
     t_evt[id] = 1'b0;
     t_pop_cycle[id] = -1;
+    t_gen_cycle[id] = -1;
     t_rate[id] = rate_on;
     t_gap[id] = 1'b0;
     take_lines(id);
@@ -650,6 +685,10 @@ module qps_tb_egress_env
                 t_evt[id]));
           n_intx++;
         end
+        if (bad_state(t_state[id]) && !release_out.abandoned) begin
+          if (cycle == last_bad_release + 1) n_bad_pairs++;
+          last_bad_release = cycle;
+        end
         t_released[id] = 1'b1;
         t_release_cycle[id] = cycle;
         t_rel_abandoned[id] = release_out.abandoned;
@@ -705,6 +744,7 @@ module qps_tb_egress_env
             "generator request status");
         check(gen_req.passes_posted == t_cfg_write[id], "generator request passes_posted");
         t_gen[id] = 1'b1;
+        t_gen_cycle[id] = cycle;
         t_in_dut[id] = 1'b0;
         n_gen++;
       end
@@ -914,8 +954,9 @@ module qps_tb_egress_env
                   rate_on ? 1 : 2
               ));
           end
-          if ((t_listed[id] == t_nlines[id] && cycle >= tail_at[s])
-              || (t_plan[id] != QPS_TAIL_GOOD && t_listed[id] >= t_bad_at[id] && cycle >= tail_at[s])) begin
+          if (((t_listed[id] == t_nlines[id] && cycle >= tail_at[s])
+              || (t_plan[id] != QPS_TAIL_GOOD && t_listed[id] >= t_bad_at[id] && cycle >= tail_at[s]))
+              && tail_free(id)) begin
             t_final[id] = 1'b1;
             t_state[id] = t_plan[id];
             t_final_cycle[id] = cycle;
@@ -943,6 +984,7 @@ module qps_tb_egress_env
       end
 
       if (generate_on && src_on[s] && !(s < NPORTS && (cur[s] >= 0 || tb_wait[s] || takeback_req[s].valid))
+          && !(port_state != PORT_OPEN && cycle > close_cycle + closed_traffic)
           && cycle >= next_start[s] && t_count < MAXT - 1) begin
         int id = new_tlp(s);
         if (id >= 0) begin
@@ -1201,6 +1243,145 @@ module qps_tb_egress_env
     end
   endtask
 
+  // Short TLPs whose tails turn bad from the cycle the egress reads their header on, with the
+  // transmit side alternately free and slow
+  task automatic head_window_run(int window);
+    int first;
+    int late;
+    int started;
+    int guard;
+    int pairs_before;
+    bit settled;
+    $display("egress %s port %0d: head window of %0d cycles", NAME, PORT, window);
+
+    // Keep the generator off, because its TLPs are never bad and are picked first
+    for (int s = 0; s < NSRC; s++) begin
+      src_on[s]  = (s != GEN);
+      src_gap[s] = $urandom_range(0, 4);
+    end
+    for (int c = 0; c < QPS_CLASSES; c++) begin
+      hdr_infinite[c]  = 1'b1;
+      data_infinite[c] = 1'b1;
+    end
+    grant_percent = 100;
+    line_grant_percent = 100;
+    pairs_before = n_bad_pairs;
+
+    // Generate, then drain
+    head_window = 1'b1;
+    first = t_count;
+    generate_on = 1'b1;
+    for (int k = 0; k < window; k++) begin
+      if (k % 500 == 0) ready_percent = ((k / 500) % 2 == 0) ? 100 : 60;
+      tick();
+    end
+    generate_on = 1'b0;
+    ready_percent = 100;
+    guard = 0;
+    do begin
+      tick();
+      guard++;
+      settled = 1'b1;
+      for (int id = first; id < t_count; id++) if (!t_src_done[id]) settled = 1'b0;
+    end while (!(settled && !tx_valid) && guard < 20000);
+    head_window = 1'b0;
+    src_on[GEN] = 1'b1;
+    check(settled, "head window did not drain");
+
+    // Count the TLPs that turned bad once the egress had read their header
+    late = 0;
+    started = 0;
+    for (int id = first; id < t_count; id++) begin
+      if (t_head_delay[id] < 0 || t_hdr_cycle[id] < 0 || !t_released[id]) continue;
+      if (t_final_cycle[id] < t_hdr_cycle[id] || !bad_state(t_state[id])) continue;
+      late++;
+      if (t_sop[id]) started++;
+    end
+    $display("egress %s port %0d: head window, %0d TLPs turned bad after their header read, %0d of them started, %0d bad releases in consecutive cycles",
+             NAME, PORT, late, started, n_bad_pairs - pairs_before);
+    check(late >= 50, $sformatf("only %0d TLPs turned bad after their header read", late));
+  endtask
+
+  // Every path FIFO filled while transmit ready is low, then a containment. Every request queued
+  // at the close is handed to the generator within the containment bound.
+  task automatic full_close_window(int fill);
+    longint closed_at;
+    longint last_gen;
+    int queued;
+    int requests;
+    int guard;
+    bit drained_before;
+    $display("egress %s port %0d: full close window", NAME, PORT);
+
+    for (int s = 0; s < NSRC; s++) begin
+      src_on[s]  = 1'b1;
+      src_gap[s] = 0;
+    end
+    for (int c = 0; c < QPS_CLASSES; c++) begin
+      hdr_infinite[c]  = 1'b1;
+      data_infinite[c] = 1'b1;
+    end
+    ready_percent = 0;
+    grant_percent = 100;
+    line_grant_percent = 100;
+    gen_ready_percent = 100;
+    generate_on = 1'b1;
+    repeat (fill) tick();
+    generate_on = 1'b0;
+
+    // Close with everything queued
+    queued = 0;
+    requests = 0;
+    for (int id = 0; id < t_count; id++) begin
+      if (!t_in_dut[id]) continue;
+      queued++;
+      if (t_cls[id] == QPS_CLS_NP) requests++;
+    end
+    close_port(1'b1, 1'b0);
+    closed_at = cycle;
+    guard = 0;
+    drained_before = 1'b0;
+    do begin
+      if (cycle == closed_at + 12) begin
+        link_up = 1'b0;
+        fc_limit_valid = 1'b0;
+      end
+      drained_before = drained;
+      tick();
+      guard++;
+    end while (!(drained && drained_before) && guard < 5000);
+    check(drained && drained_before, "full close window did not drain");
+
+    // Requests queued at the close
+    last_gen = closed_at;
+    for (int id = 0; id < t_count; id++) begin
+      if (!t_closed[id] || t_cls[id] != QPS_CLS_NP || !t_gen[id]) continue;
+      if (t_gen_cycle[id] > last_gen) last_gen = t_gen_cycle[id];
+      if (t_gen_cycle[id] > closed_at + CONTAIN_BOUND && t_enq_cycle[id] < closed_at)
+        check(1'b0, $sformatf("request %0d queued at the close handed over %0d cycles after it", id,
+                              t_gen_cycle[id] - closed_at));
+    end
+    $display("egress %s port %0d: full close, %0d TLPs and %0d requests queued, last request handed over after %0d cycles, drained for two cycles after %0d",
+             NAME, PORT, queued, requests, last_gen - closed_at, guard);
+    check(requests > 0, "full close window queued no request");
+
+    // Reopen
+    port_state = PORT_OPEN;
+    port_open = 1'b1;
+    port_contained = 1'b0;
+    link_up = 1'b1;
+    fc_limit_valid = 1'b1;
+    reset_credits();
+    close_bounded = 1'b0;
+    gen_ready_percent = 70;
+    ready_percent = 100;
+    guard = 0;
+    do begin
+      tick();
+      guard++;
+    end while (tx_valid && guard < 1000);
+  endtask
+
   task automatic close_port(bit contained, bit link_down);
     n_closes++;
     port_state = PORT_CLOSED_STATE;
@@ -1236,6 +1417,10 @@ module qps_tb_egress_env
     n_stall_bad = 0;
     n_intx = 0;
     n_intx_evt = 0;
+    n_bad_pairs = 0;
+    last_bad_release = -10;
+    head_window = 1'b0;
+    if (!$value$plusargs("closed_traffic=%d", closed_traffic)) closed_traffic = CLOSED_TRAFFIC;
     lines_free = QPS_LINES;
     fixed_payload = 0;
     rate_on = 1'b0;
@@ -1469,6 +1654,8 @@ module qps_tb_egress_env
     end
 
     rate_window(3000);
+    head_window_run(3000);
+    full_close_window(1500);
 
     final_checks();
     check(stall_seen, "stall timer never fired");
