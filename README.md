@@ -234,7 +234,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Item | Kind | Reason |
 |---|---|---|
 | Transmit gaps: `random`, `random_events` (accelerator, seeds 1 to 3), `credit_wrap`, `reset_mid_traffic`, `reset` seed 2, `line_accounting`, `release_holding`, `hot_reset_mid_traffic` (accelerator), `random` seed 3 (storage) | failing test | An egress reads one line per cycle, which is the rate at which an x8 port takes them, so when a line read waits for an earlier reader of its bank, or in the cycle after a writer waited, a TLP sent from buffered lines pauses for a cycle unless transmit ready had dropped before. The accelerator runs `reset` seed 2, `line_accounting`, `release_holding` and `hot_reset_mid_traffic` passed before line reads were claimed a cycle ahead of their bank, so that change, which removed the pauses of the x4-to-x8 and slow-drive paths and of the throughput tests, made these short x8-to-x8 TLPs worse. They were not traced one by one. Holding the sop beat until two or three lines are buffered removed most of these pauses in a trial but broke the egress unit testbench, so it is not in the RTL. |
-| Egress start after a bad release | not reproduced | On an earlier tree, seed 1 of the egress unit testbench of that time showed the storage upstream egress present the sop of TLP 919 as a new beat one cycle after it had released that TLP as bad. That run was not replayed, so its cause is not known. In the current fetch stage a TLP starts only while the registered tail state of its context is open or good and the context is not done. A bad release reads the same registered state and marks the context done, and the tail state of a context never leaves a final value, so a released context cannot start. The egress unit testbench checks every sop against the releases, and its head window turns the tails of short TLPs bad 0 to 8 cycles after the egress reads their header. Before the unwind and reset changes, seeds 1 to 60 of the egress unit testbench found no such start (seed 31 failed on the drain only). With them and the head window, seeds 1 to 6 and 31 found none either. Per egress and seed the window turned 160 to 466 tails bad after the header read, and 7 to 27 of those TLPs had already sent their sop and were ended with a nullified eop. |
+| Egress start after a bad release | not reproduced | On an earlier tree, seed 1 of the egress unit testbench of that time showed the storage upstream egress present the sop of TLP 919 as a new beat one cycle after it had released that TLP as bad. That run was not replayed, so its cause is not known. In the current fetch stage a TLP starts only while the registered tail state of its context is open or good and the context is not done. A bad release reads the same registered state and marks the context done, and the tail state of a context never leaves a final value, so a released context cannot start. The egress unit testbench checks every sop against the releases, and its head window turns the tails of short TLPs bad 0 to 8 cycles after the egress reads their header. Before the unwind and reset changes, seeds 1 to 60 of the egress unit testbench found no such start (seed 31 failed on the drain only). With them and the head window, seeds 1 to 21, 23, 25, 27, 29 and 31 found none either. Per egress and seed the window turned 159 to 476 tails bad after the header read, and 5 to 34 of those TLPs had already sent their sop and were ended with a nullified eop. |
 | Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until they are disposed of. A run of such TLPs faster than their disposal, while the partner uses every credit, could leave a TLP within credits without an entry, and it would be dropped as OVERFLOW. No test sends such a run. This follows from the cause of the former seed 2 failure of the ingress unit testbench, where three nullified posted TLPs held entries at once. |
 | `random_events` (storage seed 2) | failing test | After the drain, bridge 1 reads QPS_LOG_FULL_DROPS and its UNEXPECTED_CPL record counter one lower than the model predicts. Not isolated between model and RTL. The accelerator seeds fail on transmit gaps only (see above), and the storage seeds 1 and 3 pass. A TLP that follows a malformed or overflowing TLP is now dropped as CONTAINED from the trigger cycle, because the ingress closes itself on its own trigger. |
 | `trigger_mid_drain` (both) | failing test | A TLP that is being received when a stall trigger contains its port is logged as CONTAINED. When the containment's link-down cuts it, the specification makes it nullified without a record, and when its malformed tail arrives while the port is contained, it must be dropped as MALFORMED. |
