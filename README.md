@@ -232,6 +232,7 @@ files compiled at `-Os`.
 | The same with the shared pool held by the idle upstream posted class | at least 48 bytes per cycle | 54.0 bytes per cycle (test `throughput_pool_drained`) | `make test` |
 | Upstream posted data credits grown into the pool while the drives hold their credits | above the minimum of 256 | 572, with 128 lines allocated, shrinking to 500 at idle (test `throughput_pool_drained`) | `make test` |
 | Idle cut-through latency, worst port pair | at most 32 cycles | 30 cycles (storage, x4 to x8), 21 cycles (accelerator), test `latency` | `make test` |
+| Requests queued toward an egress whose path FIFOs are full at a containment, last one handed to the generator | within the 256 cycles of the containment bound, which also covers the completion leaving | 84 to 174 cycles after the close, with 98 to 394 TLPs queued (egress unit testbench, full close window, seeds 1 to 3, all four egresses) | `make test` |
 | Last completion owed after a stall trigger | at most 256 cycles | 43 cycles (test `stall_trigger`, both builds) | `make test` |
 | Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 10 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds) | `make test` |
 | Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 61 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds) | `make test` |
@@ -255,12 +256,9 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 
 | Item | Kind | Reason |
 |---|---|---|
-| Transmit gap, `random` seed 2 (storage) | failing test | An x4 egress (port 2) pauses for a cycle inside a four-line completion from the upstream port. It is the transmit-gap class that the sop hold removed from the other runs, seen on this seed since the registered credit returns and the two-stage slow disposal of the header store shifted the traffic. Not traced. |
-| Egress start after a bad release | suspected fault | On the tree before the merge of the INTx and read-claim changes, with the egress unit testbench of that time, seed 1 showed the storage upstream egress present the sop of a TLP (919) in cycle 4,098 as a new beat, after the previous beat was accepted, while it had released that TLP as bad in cycle 4,097. The specification allows the sop of a bad TLP only if the egress had presented it before the tail turned bad, and the unit testbench now checks exactly that. The fetch stage is unchanged by the merge, so the fault may remain although seeds 1 to 7 of the egress unit testbench pass on the current tree. How the released context reaches the build stage has not been isolated. |
-| Unit testbench `egress`, seed 31 | weakness | Outside the suite's seeds, the storage upstream egress does not report drained within 5,000 cycles of a close, so the testbench flags that the port did not drain. At the time-out the egress was still popping and unwinding, and 26 TLPs, most of them from the generator source, were queued toward the closed port, because the sources keep enqueuing while it is closed. Whether the unwind rate of one context after each header read is too slow for the containment bound, or the stimulus simply never lets the queue empty, has not been isolated. |
+| Egress start after a bad release | not reproduced | On an earlier tree, seed 1 of the egress unit testbench of that time showed the storage upstream egress present the sop of TLP 919 as a new beat one cycle after it had released that TLP as bad. That run was not replayed, so its cause is not known. In the current fetch stage a TLP starts only while the registered tail state of its context is open or good and the context is not done. A bad release reads the same registered state and marks the context done, and the tail state of a context never leaves a final value, so a released context cannot start. The egress unit testbench checks every sop against the releases, and its head window turns the tails of short TLPs bad 0 to 8 cycles after the egress reads their header. Before the unwind and reset changes, seeds 1 to 60 of the egress unit testbench found no such start (seed 31 failed on the drain only). With them and the head window, seeds 1 to 21, 23, 25, 27, 29 and 31 found none either. Per egress and seed the window turned 159 to 476 tails bad after the header read, and 5 to 34 of those TLPs had already sent their sop and were ended with a nullified eop. |
 | Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until the store has read their line list. The store fetches the next entry to dispose of while it frees the lines of the last one, so it keeps up with a run of such TLPs as long as its header read port is not contended. The ingress unit testbench holds every posted header credit but one, sends 12 nullified posted writes of six or seven beats, and then sends a write on the last credit. On seeds 1 to 3, for all three ingress configurations, the class reaches all of its entries (header credits plus the two spares) at the peak, and the last write is stored and delivered. With the former slow disposal, which held an entry until its last line was freed, the same run on seeds 1 and 2 trips the ingress assertion that a class holds no more entries than its credits in use plus the spares, in the storage upstream ingress. The rate is not proved. Egress readers share the read port through a round-robin arbiter, and an x8 nullified TLP can hold as many lines as beats, so a run that meets heavy reader traffic could still fall behind and drop a TLP within credits as OVERFLOW (found by reasoning, not seen in a test). |
-| `random_events` (storage seed 3) | failing test | After the drain, bridge 2 reads QPS_LOG_FULL_DROPS and its CONTAINED record counter one higher than the model predicts. Not isolated between model and RTL. CONTAINED records are written by the ingress. The run began to fail when the egress started holding the sop for its first lines, which moved the timing of the run. Seed 2 showed a similar one-record difference before (bridge 1, UNEXPECTED_CPL, one lower) and passes since, so the underlying difference is likely still present. The accelerator seeds and the storage seeds 1 and 2 pass. A TLP that follows a malformed or overflowing TLP is now dropped as CONTAINED from the trigger cycle, because the ingress closes itself on its own trigger. |
-| `two_triggers_one_cycle` (both) | failing test | The test sweeps a malformed eop and then a surprise link-down of port 1 across the window of a stall trigger, one cycle at a time. A malformed TLP latches containment about five cycles after its eop, later than the specification's trigger cycle, so a malformed eop one to five cycles before the earliest stall cycle gives the stall bit in TRIGGER, no offset inside the window gives both bits, and six cycles before it the STALL error kind is set although only the malformed trigger latched. A surprise link-down one cycle before the stall trigger also leaves STALL set, because the stall timer still runs a cycle after the port closed, and one cycle after the stall trigger, before dn_link_disable rises, it sets no SURPRISE_DOWN. The run stops at the first round that the model cannot settle, which is that last case, or the malformed eop two cycles into the window while the write open at the stall trigger is still logged CONTAINED (see `trigger_mid_drain`). Rounds beyond the stop can be run alone with `+sweep`, `+sweep_from` and `+sweep_to`. |
+| `two_triggers_one_cycle` (both) | failing test | The test sweeps a malformed eop and then a surprise link-down of port 1 across the window of a stall trigger, one cycle at a time. Both sweeps now go from the other trigger alone through both bits at one offset to the stall alone. One round fails: when a malformed TLP takes effect one cycle before the stall timer would fire, TRIGGER shows MALFORMED alone but the STALL error kind is set, because the egress timer sees the port close one cycle late and its stall is still taken as an error of the contained port. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
 | Log FIFO after a port closes | weakness | The switch writes the PORT_CLOSED records of a closing port in an order the specification leaves open, so the model stops comparing a log's FIFO registers once two different records may have landed in either order. The record counters are still compared. |
@@ -270,7 +268,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | `make coverage` | target missed, not in CI | The testbench and RTL contain no SystemVerilog cover points, so the cover-point part of the target is missed and `make coverage` ends with a failure, although lines and branches are above 90 percent (see measured results). The figures count the 16 known failing runs, which end at their failed check and still write their coverage. From an empty compiler cache each of the two coverage builds took 440 to 520 CPU seconds, and the runs took 1,112 CPU seconds (17 minutes with two jobs on a loaded machine). The target is not in CI. |
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
 | Timing closure | not measured | The last complete `make synth` missed 575 MHz at the slow corner by 5.7 ps on 3 endpoints of the storage build, all on the path from the header store's slow-path cursor (`u_store.slow_cur`) to the data credit allocation (`u_credit.data_alloc`) of an x4 ingress, 26 cells deep, and the accelerator build met it with 67.8 ps. The credit manager now registers every return before its shrink decision and allocation adders, and the slow disposal returns credits from its own registers, so that path has a register stage. `make synth` on this RTL did not complete, because both builds ran past the script's 3,600 s limit for one synthesis while the machine was shared with other builds, so whether both builds now meet the target is not known. Timing is after synthesis only, with no placement, clock tree or routing, and `make pnr` has not been run. |
-| Reset of egress data registers | partial | The ingress, routing, configuration and containment units keep data registers out of reset, and the switch gates only control outputs. The egress fetch stage still resets its context records, its line-read pipeline and the fields of its release, answer and record outputs. |
+| Reset of egress data registers | check not run | The egress fetch stage now resets only its valid bits, pointers, counters and context flags, like the other units. `make synth`, which reports every pin a reset synchronizer reaches, has not been run since that change. |
 | CI time on two cores | target missed | On two cores `bash .ci/run` took 2,822 s for the whole run and 1,539 s for lint, elab and test, against 30 and 10 minutes. It used 5,433 CPU seconds. The largest costs are the 30 mutant builds (2,168 s, of which the 7 ingress rows took 1,482 s because each repeats a Verilator translation of the ingress testbench of 107 to 197 s) and the unit testbench builds of ingress (500 s) and egress (486 s). |
-| Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The interface specification (Containment) states this rule, so the RTL meets it, and a bound on the wait would need a change to the specification. The top-level model accepts both outcomes for a TLP toward a port near its link-up, in a window it derives from the TLP's sop and the TLPs it saw routed toward the closed port (see the verification document). The window rests on a routing time of at most 32 cycles after the sop, which the specification does not state, and a broadcast near a link-up is not given both outcomes, because the random tests send none. |
+| Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The egress unit testbench showed this on seed 31, where its sources refilled every header-store entry they got back while the storage upstream port was closed, and the port had not drained 5,000 cycles after the close. Its sources now stop 1,000 cycles after a close, and a full close window checks the containment bound for the requests queued at the close instead. The interface specification (Containment) states this rule, so the RTL meets it, and a bound on the wait would need a change to the specification. The top-level model accepts both outcomes for a TLP toward a port near its link-up, in a window it derives from the TLP's sop and the TLPs it saw routed toward the closed port (see the verification document). The window rests on a routing time of at most 32 cycles after the sop, which the specification does not state, and a broadcast near a link-up is not given both outcomes, because the random tests send none. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof. A reader's wait for a bank is not bounded by a proof either. A reader refused in one cycle ranks first in the next, but two such readers can still meet on one bank, and reads of eligible banks give way in the cycle after a writer waited. An x8 egress keeps its beats back to back through two waiting reads of one TLP and pauses at a third, as the accelerator `random` run on seed 2 did before a refused reader ranked first. |
