@@ -205,9 +205,10 @@ module qps_contain_port
       !secondary_reset;
   assign surprise = DOWN && link_fall && link_clean;
 
-  // Take a stall only if the link was still up in the cycle the timer reached its limit,
-  // because the egress sees the link one cycle late
-  assign stall_rise = DOWN && egress_stalled && !stalled_q && link_up_q;
+  // Take a stall only if the link was still up and the port still open in the cycle the timer
+  // reached its limit, because the egress sees both one cycle late. The timer stops when the
+  // port closes, so a stall of a contained port is only that late count.
+  assign stall_rise = DOWN && egress_stalled && !stalled_q && link_up_q && !contained;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

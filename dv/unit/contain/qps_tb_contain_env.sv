@@ -199,6 +199,8 @@ module qps_tb_contain_env
   int unsigned                    surprises;
   int unsigned                    surprises_at_close;
   int unsigned                    stalls_after_fall;
+  int unsigned                    stalls_when_contained;
+  bit                             stall_after_latch[NPORTS];
   int unsigned                    messages;
   int unsigned                    log_reads;
   int unsigned                    full_seen;
@@ -439,7 +441,7 @@ module qps_tb_contain_env
       bit quiet = fc_enable[p] && !link_disable[p] && !hot_reset[p] && !link_disable_req_q[p] &&
           !secondary_reset_q[p];
       bit surprise = down && fall && b.clean;
-      bit stall_rise = down && egress_stalled_q[p] && !b.stalled_q && b.link_q;
+      bit stall_rise = down && egress_stalled_q[p] && !b.stalled_q && b.link_q && !b.contained;
       bit port_write = write && rport == p;
       logic [4:0] triggers = '0;
       bit release_port;
@@ -467,6 +469,8 @@ module qps_tb_contain_env
       if (surprise) surprises++;
       if (surprise && !quiet) surprises_at_close++;
       if (down && egress_stalled_q[p] && !b.stalled_q && !b.link_q) stalls_after_fall++;
+      if (down && egress_stalled_q[p] && !b.stalled_q && b.link_q && b.contained) stalls_when_contained++;
+      if (latch && p != 0) stall_after_latch[p] = 1'b1;
       if (switch_count != 0) begin
         b.contained = 1'b0;
         b.trigger   = '0;
@@ -711,6 +715,12 @@ module qps_tb_contain_env
       egress_drained[p] <= drain_left[p] == 0 && ($urandom_range(0, 9) != 0 || port_open[p]);
       egress_stalled[p] <= port_open[p] && $urandom_range(0, calm ? 3000 : 600) == 0;
 
+      // Raise a stall in the cycle after a latch, as a timer that still saw the port open
+      if (stall_after_latch[p]) begin
+        egress_stalled[p] <= 1'b1;
+        stall_after_latch[p] = 1'b0;
+      end
+
       // Raise a stall in the cycle after the link falls, as a timer that still saw the port open
       if (p != 0 && !link_up_q[p] && port_open[p]) egress_stalled[p] <= 1'b1;
 
@@ -813,6 +823,7 @@ module qps_tb_contain_env
     surprises = 0;
     surprises_at_close = 0;
     stalls_after_fall = 0;
+    stalls_when_contained = 0;
     messages = 0;
     full_seen = 0;
     status_events = 0;
@@ -876,13 +887,13 @@ module qps_tb_contain_env
           surprises,
           messages
           ));
-    check(surprises_at_close > 0 && stalls_after_fall > 0, $sformatf(
-          "%0d surprise link-downs at a containment latch, %0d stalls after a link-down",
-          surprises_at_close, stalls_after_fall));
+    check(surprises_at_close > 0 && stalls_after_fall > 0 && stalls_when_contained > 0, $sformatf(
+          "%0d surprise link-downs at a containment latch, %0d stalls after a link-down, %0d stalls of a contained port",
+          surprises_at_close, stalls_after_fall, stalls_when_contained));
     $display("[%s] %0d containments, %0d releases, %0d surprise link-downs, %0d messages", NAME,
              containments, releases, surprises, messages);
-    $display("[%s] %0d surprise link-downs at a containment latch, %0d stalls after a link-down",
-             NAME, surprises_at_close, stalls_after_fall);
+    $display("[%s] %0d surprise link-downs at a containment latch, %0d stalls after a link-down, %0d stalls of a contained port",
+             NAME, surprises_at_close, stalls_after_fall, stalls_when_contained);
     done = 1'b1;
   endtask
 
