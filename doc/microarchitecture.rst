@@ -371,10 +371,14 @@ in t+2. ``line_wr_done`` reports the line in t+1.
 A read request presented in cycle t is granted in t unless a reader ranked
 before it asks for the same bank. Readers refused in t - 1 rank first, then
 the readers of x8 ports, and ties go by a rotating order. The allocator
-rotates its bank order every cycle, so the lines of TLPs written in the same
-cycles sit in neighbouring banks, and egresses that read them at one line per
-cycle walk the banks in step. A refused reader would then often meet the next
-reader of the same walk on the same bank. With the first rule a read waits
+moves its bank order three banks every cycle, so the lines of TLPs written in
+the same cycles sit in related banks, and egresses that read them at one line
+per cycle walk the banks in step. A refused reader would then often meet the
+next reader of the same walk on the same bank. The step is three because the
+writer order moves a waiting writer one rank forward every cycle. With a step
+of one the two cancel, a writer keeps one bank for up to as many lines in a row
+as there are writers, and two x8 egresses that read such TLPs meet on that bank
+for several lines. With the first rule a read waits
 more than one cycle only when two readers refused in t - 1 ask for one bank,
 or in the cycle after a writer waited. The grant is registered, the read
 reaches the macro in t+2, and the data leaves in t+3. Because the macro

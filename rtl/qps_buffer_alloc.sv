@@ -21,6 +21,12 @@ module qps_buffer_alloc #(
     output logic [   BANKS-1:0] alloc,
     output logic [WRITER_W-1:0] alloc_writer [  BANKS]
 );
+  // Move the bank order three banks a cycle. With a step of one, the writer order, which moves a
+  // waiting writer one rank forward each cycle, cancelled it, so a writer kept one bank for up to
+  // WRITERS lines in a row and two x8 egresses reading such TLPs met on that bank line after line.
+  // The step is odd to visit every bank, and a writer placed in two cycles in a row while every
+  // bank is eligible moves by 2 or by WRITERS + 2 banks.
+  localparam int unsigned BANK_STEP = 3;
 
   logic [WRITER_W-1:0] writer_ptr_q;
   logic [  BANK_W-1:0] bank_ptr_q;
@@ -41,7 +47,7 @@ module qps_buffer_alloc #(
       bank_ptr_q   <= '0;
     end else begin
       writer_ptr_q <= (writer_ptr_q == WRITER_W'(WRITERS - 1)) ? '0 : writer_ptr_q + 1'b1;
-      bank_ptr_q   <= bank_ptr_q + 1'b1;
+      bank_ptr_q   <= bank_ptr_q + BANK_W'(BANK_STEP);
     end
   end
 
