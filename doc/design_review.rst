@@ -137,8 +137,8 @@ fixes, and rows RF-1 to RF-8 from a review of the landed RTL and testbench.
    * - RF-1
      - TLPs from x4 drives, and some from x8 sources, leave a port with transmit valid low between sop and eop although their source is good. The start rule of the scheduler starts a half-rate source after half its lines, and egress line reads lose bank cycles to writes, so the line buffer runs dry. An egress reads at most one line per cycle, which is the rate at which an x8 port sends them, so a line read that waits for its bank is never made up, and a TLP whose lines were already written left with no line of margin. In the accelerator ``line_accounting`` run on seed 1, egress 0 lost bank 13 to egress 1 for one cycle on line 7 of a 512-byte completion and paused one cycle later.
      - serious
-     - The testbench checks every port in every test for such gaps. A line read is now granted in the cycle it is presented and reaches its bank two cycles later, in the macro cycle of the writes placed in that cycle, so the allocator keeps those writes off the banks that reads claim. A cycle in which a writer waits turns reads of eligible banks away in the next cycle, which keeps the skid bound. A reader refused in the last cycle wins a bank first, then readers on x8 ports, then the rotating order. The read takes three cycles instead of two, the accelerator write skid holds two lines instead of one, and an x8 egress line buffer holds eight lines. The sop of a TLP waits until min(n, 3) of its n lines are in the line buffer of an x8 egress, or min(n, 2) on an x4 egress, which is the margin for reads that wait. The scheduler starts a TLP from a port once k(n) of its lines are written or its tail is good, with k derived from the source's negotiated speed and width, the egress width, the read pipeline and that hold, as the microarchitecture document gives it.
-     - Buffer unit testbench (a read is refused only for a rival reader of its bank or a waiting writer, and twice in a row only for a rival that was also refused), rate window and bank wait window of the egress unit testbench (no pause inside any TLP while the sources keep their rates, or while two line reads of a TLP from written lines wait a cycle on an x8 port and one on an x4 port), transmit-gap check of the top-level scoreboard in every test, tests ``throughput``, ``throughput_pool_drained``, ``slow_drive``, ``latency``, ``back_to_back``, ``line_accounting``, ``release_holding``, ``hot_reset_mid_traffic``, ``credit_wrap``, ``reset_mid_traffic``, ``reset`` seed 2, ``random`` and ``random_events`` on seeds 1 to 3 (accelerator) and ``random`` seed 3 (storage). The accelerator ``random_events`` run on seed 2 still pauses once and is listed as a known failure
+     - The testbench checks every port in every test for such gaps. A line read is now granted in the cycle it is presented and reaches its bank two cycles later, in the macro cycle of the writes placed in that cycle, so the allocator keeps those writes off the banks that reads claim. A cycle in which a writer waits turns reads of eligible banks away in the next cycle, which keeps the skid bound. A reader refused in the last cycle wins a bank first, then readers on x8 ports, then the rotating order. The allocator steps its bank order by three banks a cycle, so a writer does not place consecutive lines of a TLP in one bank. The read takes three cycles instead of two, the accelerator write skid holds two lines instead of one, and an x8 egress line buffer holds eight lines. The sop of a TLP waits until min(n, 3) of its n lines are in the line buffer of an x8 egress, or min(n, 2) on an x4 egress, which is the margin for reads that wait. The scheduler starts a TLP from a port once k(n) of its lines are written or its tail is good, with k derived from the source's negotiated speed and width, the egress width, the read pipeline and that hold, as the microarchitecture document gives it.
+     - Buffer unit testbench (a read is refused only for a rival reader of its bank or a waiting writer, and twice in a row only for a rival that was also refused), rate window and bank wait window of the egress unit testbench (no pause inside any TLP while the sources keep their rates, or while two line reads of a TLP from written lines wait a cycle on an x8 port and one on an x4 port), transmit-gap check of the top-level scoreboard in every test, tests ``throughput``, ``throughput_pool_drained``, ``slow_drive``, ``latency``, ``back_to_back``, ``line_accounting``, ``release_holding``, ``hot_reset_mid_traffic``, ``credit_wrap``, ``reset_mid_traffic``, ``reset`` seed 2, ``random`` and ``random_events`` on seeds 1 to 3 (accelerator) and ``random`` seed 3 (storage)
    * - RF-2
      - Runs listed as known failures had passed for some time, and most listed failures had a symptom but no cause.
      - minor
