@@ -238,11 +238,11 @@ files compiled at `-Os`.
 | Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 61 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds) | `make test` |
 | Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues), in the two-core `bash .ci/run` above | `make mutants` |
 | Formal proofs of the order queue (FIFOs of 2) and one buffer bank (8 rows) | every property proved or bounded as documented | 4 proofs complete, the order queue with all three classes bounded at 8 cycles, in 38 s | `make formal` |
-| Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | not measured on this RTL (see known issues); on the RTL before the registered credit returns and the two-stage slow disposal, storage build -5.7 ps (3 endpoints failing), accelerator build 67.8 ps | `make synth` |
-| Slack of the loops named by the design review | at least 0 | on the RTL before the registered credit returns, scheduler 318.4 ps, bank allocation 359.5 ps, free bitmap 175.0 ps (storage); 328.5, 336.0 and 192.7 ps (accelerator) | `make synth` |
-| Cells and macros after synthesis | none given | on the RTL before the registered credit returns, storage 860,748 cells, 166,861 um2, 60 macros; accelerator 588,228 cells, 129,232 um2, 50 macros | `make synth` |
-| Flip-flop bits outside the macros | none given | on the RTL before the registered credit returns, storage 119,261, accelerator 80,450 | `make synth` |
-| Pins a reset synchronizer reaches | control outputs only | on the RTL before the registered credit returns, the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains | `make synth` |
+| Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 262.6 ps, accelerator build 326.2 ps, 0 endpoints failing in either; measured on commit a2b3528, before the allocator's bank step changed from one to three banks a cycle | `make synth` |
+| Slack of the loops named by the design review | at least 0 | scheduler 505.2 ps, bank allocation 364.9 ps, free bitmap 281.2 ps (storage); 455.7, 455.5 and 350.1 ps (accelerator); measured on commit a2b3528, before the allocator's bank step changed from one to three banks a cycle | `make synth` |
+| Cells and macros after synthesis | none given | storage 852,336 cells, 166,204 um2, 60 macros; accelerator 586,897 cells, 129,431 um2, 50 macros; measured on commit a2b3528, before the allocator's bank step changed from one to three banks a cycle | `make synth` |
+| Flip-flop bits outside the macros | none given | storage 120,712, accelerator 81,337; measured on commit a2b3528, before the allocator's bank step changed from one to three banks a cycle | `make synth` |
+| Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains; measured on commit a2b3528, before the allocator's bank step changed from one to three banks a cycle | `make synth` |
 | Line and branch coverage of the top-level tests of both builds, no exclusions | 90 percent of lines and of branches, and the test plan's cover points | 95.1 percent of lines (2,820 of 2,966), 91.3 percent of branches (3,613 of 3,956), no cover points | `make coverage` |
 | `bash .ci/run`, 2 cores, empty compiler cache, commit dee2427 | 30 minutes for the whole run, 10 for lint, test and elab | 2,822 s for the whole run, 1,539 s for lint, elab and test | `bash .ci/run` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
@@ -266,8 +266,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | `make coverage` | target missed, not in CI | The testbench and RTL contain no SystemVerilog cover points, so the cover-point part of the target is missed and `make coverage` ends with a failure, although lines and branches are above 90 percent (see measured results). The figures count the 16 known failing runs, which end at their failed check and still write their coverage. From an empty compiler cache each of the two coverage builds took 440 to 520 CPU seconds, and the runs took 1,112 CPU seconds (17 minutes with two jobs on a loaded machine). The target is not in CI. |
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
-| Timing closure | not measured | The last complete `make synth` missed 575 MHz at the slow corner by 5.7 ps on 3 endpoints of the storage build, all on the path from the header store's slow-path cursor (`u_store.slow_cur`) to the data credit allocation (`u_credit.data_alloc`) of an x4 ingress, 26 cells deep, and the accelerator build met it with 67.8 ps. The credit manager now registers every return before its shrink decision and allocation adders, and the slow disposal returns credits from its own registers, so that path has a register stage. `make synth` on this RTL did not complete, because both builds ran past the script's 3,600 s limit for one synthesis while the machine was shared with other builds, so whether both builds now meet the target is not known. Timing is after synthesis only, with no placement, clock tree or routing, and `make pnr` has not been run. |
-| Reset of egress data registers | check not run | The egress fetch stage now resets only its valid bits, pointers, counters and context flags, like the other units. `make synth`, which reports every pin a reset synchronizer reaches, has not been run since that change. |
+| Timing closure | check not complete | `make synth` meets 575 MHz at the slow corner in both builds, but after synthesis only. Placement, clock tree synthesis and routing are not part of the flow and have not been run. The worst hold slack before clock tree synthesis is -2.0 ps (storage) and -1.9 ps (accelerator). The synthesis ran on the RTL before the allocator bank step changed from one to three banks a cycle, a change of one constant in the bank pointer update, which has not been synthesized. |
 | CI time on two cores | target missed | On two cores `bash .ci/run` took 2,822 s for the whole run and 1,539 s for lint, elab and test, against 30 and 10 minutes. It used 5,433 CPU seconds. The largest costs are the 30 mutant builds (2,168 s, of which the 7 ingress rows took 1,482 s because each repeats a Verilator translation of the ingress testbench of 107 to 197 s) and the unit testbench builds of ingress (500 s) and egress (486 s). |
 | Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The egress unit testbench showed this on seed 31, where its sources refilled every header-store entry they got back while the storage upstream port was closed, and the port had not drained 5,000 cycles after the close. Its sources now stop 1,000 cycles after a close, and a full close window checks the containment bound for the requests queued at the close instead. The interface specification (Containment) states this rule, so the RTL meets it, and a bound on the wait would need a change to the specification. The top-level model accepts both outcomes for a TLP toward a port near its link-up, in a window it derives from the TLP's sop and the TLPs it saw routed toward the closed port (see the verification document). The window rests on a routing time of at most 32 cycles after the sop, which the specification does not state, and a broadcast near a link-up is not given both outcomes, because the random tests send none. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof. A reader's wait for a bank is not bounded by a proof either. A reader refused in one cycle ranks first in the next, but two such readers can still meet on one bank, and reads of eligible banks give way in the cycle after a writer waited. An x8 egress keeps its beats back to back through two waiting reads of one TLP and pauses at a third, as the accelerator `random` run on seed 2 did before a refused reader ranked first. The accelerator `random_events` run on seed 2 paused the same way while the allocator stepped its bank order by one bank a cycle, which kept a writer on one bank for up to three lines in a row. Egress 0 read another TLP from the same banks in step, so egress 1 lost lines 3, 4 and 6 of an eight-line write. The step is now three banks, and that run passes, but nothing bounds the number of waiting reads in one TLP. |
