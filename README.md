@@ -279,7 +279,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | `make coverage` | target missed, not in CI | The testbench and RTL contain no SystemVerilog cover points, so the cover-point part of the target is missed and `make coverage` ends with a failure, although lines and branches are above 90 percent (see measured results). The figures count the 16 known failing runs, which end at their failed check and still write their coverage. From an empty compiler cache each of the two coverage builds took 440 to 520 CPU seconds, and the runs took 1,112 CPU seconds (17 minutes with two jobs on a loaded machine). The target is not in CI. |
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
 | Timing closure | check not complete | `make synth` meets 575 MHz at the slow corner in both builds, but after synthesis only. Placement, clock tree synthesis and routing are not part of the flow and have not been run. The worst hold slack before clock tree synthesis is -2.0 ps (storage) and -1.9 ps (accelerator). The synthesis ran on the RTL before the allocator bank step changed from one to three banks a cycle, a change of one constant in the bank pointer update, which has not been synthesized. |
-| CI time on eight cores | target missed | On eight cores, with a synthesis run sharing the machine for most of it, `bash .ci/run` took 1,839 s for the whole run and 734 s for lint, elab and test, against 30 and 10 minutes. The egress unit testbench build (657 s of wall time) is the longest step of the test phase, and its six planted-fault rows cost about 6,000 s of CPU, because its test sequence compiles into four C++ files of 17 to 25 MB. Splitting that sequence into tasks that Verilator does not inline into one coroutine would cut both. |
+| CI time on eight cores | target missed | On eight cores `bash .ci/run` of commit 37124fc took 2,089 s for the whole run (15,276 s of CPU) and 685 s for lint, elab and test (test 634 s, planted faults 1,371 s), against 30 and 10 minutes. An earlier run of ece7c19, with a synthesis sharing the machine, took 1,839 s and 734 s but did not run two planted-fault rows. The egress unit testbench build (657 s of wall time) is the longest step of the test phase, and its six planted-fault rows cost about 6,000 s of CPU, because its test sequence compiles into four C++ files of 17 to 25 MB. Splitting that sequence into tasks that Verilator does not inline into one coroutine would cut both. |
 | CI time on two cores | target missed | On two cores `bash .ci/run` took 2,822 s for the whole run and 1,539 s for lint, elab and test, against 30 and 10 minutes. It used 5,433 CPU seconds. The largest costs are the 30 mutant builds (2,168 s, of which the 7 ingress rows took 1,482 s because each repeats a Verilator translation of the ingress testbench of 107 to 197 s) and the unit testbench builds of ingress (500 s) and egress (486 s). |
 | Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The egress unit testbench showed this on seed 31, where its sources refilled every header-store entry they got back while the storage upstream port was closed, and the port had not drained 5,000 cycles after the close. Its sources now stop 1,000 cycles after a close, and a full close window checks the containment bound for the requests queued at the close instead. The interface specification (Containment) states this rule, so the RTL meets it, and a bound on the wait would need a change to the specification. The top-level model accepts both outcomes for a TLP toward a port near its link-up, in a window it derives from the TLP's sop and the TLPs it saw routed toward the closed port (see the verification document). The window rests on a routing time of at most 32 cycles after the sop, which the specification does not state, and a broadcast near a link-up is not given both outcomes, because the random tests send none. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof. A reader's wait for a bank is not bounded by a proof either. A reader refused in one cycle ranks first in the next, but two such readers can still meet on one bank, and reads of eligible banks give way in the cycle after a writer waited. An x8 egress keeps its beats back to back through two waiting reads of one TLP and pauses at a third, as the accelerator `random` run on seed 2 did before a refused reader ranked first. The accelerator `random_events` run on seed 2 paused the same way while the allocator stepped its bank order by one bank a cycle, which kept a writer on one bank for up to three lines in a row. Egress 0 read another TLP from the same banks in step, so egress 1 lost lines 3, 4 and 6 of an eight-line write. The step is now three banks, and that run passes, but nothing bounds the number of waiting reads in one TLP. |
