@@ -1168,8 +1168,12 @@ message is built may send nothing, and the order between wires that change in
 the same cycle is free.
 
 The wires of port k change only when a message of port k is consumed while the
-port is open. A link-down, a containment, Secondary Bus Reset or Link Disable
-of port k clears its four wires, and they stay clear until the port reopens.
+port is open. A link-down or a containment of port k clears its four wires, and
+they stay clear until the port reopens. Secondary Bus Reset and Link Disable
+close the port only through the link-down they cause, so they clear the wires
+at that link-down, as a plain link-down does, and not when the configuration
+write takes effect. Until then a message of port k consumed after that write
+still sets or clears its wire.
 Messages of port k consumed while it is closed are ignored. Because a port
 reopens only when nothing it received is still held in the switch, every
 message queued before the close has been consumed and ignored by then. A hot
