@@ -103,16 +103,16 @@ module qps_tb_ingress_unit
       .malformed_close(self_close)
   );
 
-  harness_c h;
+  harness_c harness;
   bit in_reset;
   bit takeback_pending;
   int traffic_epoch;
 
   // Publish the counts every cycle, so that the watchdog report sees them too
   always @(posedge clk) begin
-    if (h != null) begin
-      passed = h.passed;
-      failed = h.failed;
+    if (harness != null) begin
+      passed = harness.passed;
+      failed = harness.failed;
     end
   end
 
@@ -141,14 +141,14 @@ module qps_tb_ingress_unit
           ido_cpl_enable: snap[PORT].ido_cpl_enable,
           self_close: self_close
       };
-      h.clock(sample);
-      route_rsp <= h.route_rsp_out;
-      line_wr_done <= h.line_wr_done_out;
-      pool_gnt <= h.pool_gnt_out;
-      for (int k = 0; k < NPORTS; k++) takeback_rsp[k] <= h.takeback_rsp_out[k];
+      harness.clock(sample);
+      route_rsp <= harness.route_rsp_out;
+      line_wr_done <= harness.line_wr_done_out;
+      pool_gnt <= harness.pool_gnt_out;
+      for (int k = 0; k < NPORTS; k++) takeback_rsp[k] <= harness.takeback_rsp_out[k];
       for (int r = 0; r < NSRC; r++) begin
-        hdr_rd_req[r] <= h.hdr_rd_req_out[r];
-        release_in[r] <= h.release_out[r];
+        hdr_rd_req[r] <= harness.hdr_rd_req_out[r];
+        release_in[r] <= harness.release_out[r];
       end
     end
   end
@@ -156,29 +156,29 @@ module qps_tb_ingress_unit
   // Expect closed-port records
   always @(posedge clk) begin
     if (!in_reset && rst_n) begin
-      h.expect_closed_records();
+      harness.expect_closed_records();
       takeback_pending <= takeback_req.valid;
     end
   end
 
   task automatic check(bit ok, string what);
-    h.check(ok, what);
+    harness.check(ok, what);
   endtask
 
   // Wait until everything sent has been disposed
   task automatic drain(string what);
     int waited;
     waited = 0;
-    while (h.draining(quiescent) && waited < DRAIN_LIMIT) begin
+    while (harness.draining(quiescent) && waited < DRAIN_LIMIT) begin
       @(posedge clk);
       waited++;
     end
     repeat (20) @(posedge clk);
-    h.check_drained(what, waited, DRAIN_LIMIT, quiescent, fc_adv);
+    harness.check_drained(what, waited, DRAIN_LIMIT, quiescent, fc_adv);
   endtask
 
   task automatic wait_sent();
-    while (h.send_q.size() > 0 || h.sending) @(posedge clk);
+    while (harness.send_q.size() > 0 || harness.sending) @(posedge clk);
   endtask
 
   // Reset the unit and wait for its credits
@@ -190,7 +190,7 @@ module qps_tb_ingress_unit
       @(posedge clk);
       check(!fc_valid, "fc_valid low in reset");
     end
-    h.reset_models();
+    harness.reset_models();
     takeback_pending = 1'b0;
     link_up <= 1'b1;
     foreach (hdr_rd_req[r]) hdr_rd_req[r] <= '0;
@@ -199,7 +199,7 @@ module qps_tb_ingress_unit
     route_rsp <= '0;
     line_wr_done <= '0;
     pool_gnt <= 1'b0;
-    h.pool_lines = 0;
+    harness.pool_lines = 0;
     rst_n <= 1'b1;
     in_reset = 1'b0;
     wait_fc("reset", FC_RESET_LIMIT);
@@ -212,7 +212,7 @@ module qps_tb_ingress_unit
       @(posedge clk);
       waited++;
     end
-    h.check_fc_init(what, limit, fc_valid, fc_adv);
+    harness.check_fc_init(what, limit, fc_valid, fc_adv);
   endtask
 
   // Send a number of TLPs from the driver
@@ -220,8 +220,8 @@ module qps_tb_ingress_unit
     int epoch;
     epoch = traffic_epoch;
     for (int i = 0; i < count && epoch == traffic_epoch; i++) begin
-      h.send_q.push_back(h.random_tlp(errors));
-      while (h.send_q.size() > 4 && epoch == traffic_epoch) @(posedge clk);
+      harness.send_q.push_back(harness.random_tlp(errors));
+      while (harness.send_q.size() > 4 && epoch == traffic_epoch) @(posedge clk);
     end
   endtask
 
@@ -232,16 +232,17 @@ module qps_tb_ingress_unit
       tlp_c t;
       string what;
       int waited;
-      t = h.trigger_case(c, what);
+      t = harness.trigger_case(c, what);
       if (t.hdr_bad) snap[PORT].max_payload = 3'd0;
-      h.send_q.push_back(t);
-      while (h.send_q.size() > 0 || h.sending || h.link_down_left > 0) @(posedge clk);
+      harness.send_q.push_back(t);
+      while (harness.send_q.size() > 0 || harness.sending || harness.link_down_left > 0)
+        @(posedge clk);
       repeat (10) @(posedge clk);
-      h.contain_drop_next = 1'b0;
-      h.check_trigger_case(c, what, t);
+      harness.contain_drop_next = 1'b0;
+      harness.check_trigger_case(c, what, t);
       if (t.fc_drop) begin
         waited = 0;
-        while ((!quiescent || h.busy_readers()) && waited < 5000) begin
+        while ((!quiescent || harness.busy_readers()) && waited < 5000) begin
           @(posedge clk);
           waited++;
         end
@@ -250,7 +251,7 @@ module qps_tb_ingress_unit
         wait_fc(what, FC_RESTART_LIMIT);
       end
       drain(what);
-      snap[PORT].max_payload = 3'(h.mps_code);
+      snap[PORT].max_payload = 3'(harness.mps_code);
     end
   endtask
 
@@ -258,7 +259,7 @@ module qps_tb_ingress_unit
   always @(posedge clk) begin
     if (!in_reset && rst_n) begin
       beat_t beat;
-      beat = h.drive(fc_valid, fc_adv, self_close);
+      beat = harness.drive(fc_valid, fc_adv, self_close);
       if (beat.link_back) link_up <= 1'b1;
       if (beat.fc_drop) fc_enable <= 1'b0;
       if (beat.link_down) link_up <= 1'b0;
@@ -275,14 +276,16 @@ module qps_tb_ingress_unit
 `include "qps_tb_ingress_nullify.svh"
 
   initial begin
-    h = new(NAME, PORT, NPORTS, WIDTH, GAP_LIMIT, CREDITS, seed, CFG.num_down);
+    harness = new(NAME, PORT, NPORTS, WIDTH, GAP_LIMIT, CREDITS, seed, CFG.num_down);
     done = 1'b0;
     passed = 0;
     failed = 0;
     traffic_epoch = 0;
-    for (int k = 0; k < int'(NPORTS); k++) if (qps_can_reach(CFG, PORT, k)) h.reach.push_back(k);
+    for (int k = 0; k < int'(NPORTS); k++) begin
+      if (qps_can_reach(CFG, PORT, k)) harness.reach.push_back(k);
+    end
     snap = '0;
-    snap[PORT].max_payload = 3'(h.mps_code);
+    snap[PORT].max_payload = 3'(harness.mps_code);
     snap[PORT].ido_req_enable = 1'($urandom);
     snap[PORT].ido_cpl_enable = 1'($urandom);
     fc_enable = 1'b1;
@@ -298,7 +301,7 @@ module qps_tb_ingress_unit
     rx_dwords = '0;
     in_reset = 1'b1;
     rst_n = 1'b0;
-    h.reset_models();
+    harness.reset_models();
     takeback_pending = 1'b0;
     foreach (hdr_rd_req[r]) hdr_rd_req[r] = '0;
     foreach (release_in[r]) release_in[r] = '0;
@@ -316,7 +319,7 @@ module qps_tb_ingress_unit
 
     // Errors, nullify, smaller payload limits and a pool running low
     for (int m = 0; m < 3; m++) begin
-      h.mps_code = m;
+      harness.mps_code = m;
       snap[PORT].max_payload = 3'(m);
       pool_low = m == 1;
       $display("[%s] errors with Max_Payload_Size code %0d", NAME, m);
@@ -328,25 +331,25 @@ module qps_tb_ingress_unit
     // Stalls that end a TLP at the gap limit
     $display("[%s] truncation", NAME);
     for (int i = 0; i < 6; i++) begin
-      h.send_q.push_back(h.stalled_write());
+      harness.send_q.push_back(harness.stalled_write());
       traffic(3, 1'b0);
     end
     drain("truncation");
 
     // Receiver overflow on the non-posted headers
     $display("[%s] overflow", NAME);
-    h.force_forward = 1'b1;
-    h.hold_readers  = 1'b1;
-    for (int i = 0; i <= h.hdr_credit(1); i++) begin
+    harness.force_forward = 1'b1;
+    harness.hold_readers  = 1'b1;
+    for (int i = 0; i <= harness.hdr_credit(1); i++) begin
       tlp_c t;
-      t = h.make_tlp(1, 1'b0);
-      t.overflow = i == h.hdr_credit(1);
-      h.send_q.push_back(t);
+      t = harness.make_tlp(1, 1'b0);
+      t.overflow = i == harness.hdr_credit(1);
+      harness.send_q.push_back(t);
     end
     wait_sent();
     repeat (30) @(posedge clk);
-    h.hold_readers  = 1'b0;
-    h.force_forward = 1'b0;
+    harness.hold_readers  = 1'b0;
+    harness.force_forward = 1'b0;
     drain("overflow");
 
     // Nullified writes while the posted credits are in use
@@ -358,10 +361,10 @@ module qps_tb_ingress_unit
     fork
       traffic(200, 1'b1);
       begin
-        repeat (int'(h.urange(100, 400))) @(posedge clk);
-        h.contain_drop_next = 1'b1;
-        repeat (int'(h.urange(20, 80))) @(posedge clk);
-        h.contain_drop_next = 1'b0;
+        repeat (int'(harness.urange(100, 400))) @(posedge clk);
+        harness.contain_drop_next = 1'b1;
+        repeat (int'(harness.urange(20, 80))) @(posedge clk);
+        harness.contain_drop_next = 1'b0;
       end
     join
     drain("containment");
@@ -370,26 +373,28 @@ module qps_tb_ingress_unit
     $display("[%s] containment on the port's own triggers", NAME);
     self_close = 1'b1;
     for (int i = 0; i < 4; i++) begin
-      h.send_q.push_back(h.stalled_write());
+      harness.send_q.push_back(harness.stalled_write());
       traffic(60, 1'b1);
     end
-    while (h.send_q.size() > 0 || h.sending || h.contain_drop_next || h.closed_model)
+    while (harness.send_q.size() > 0 || harness.sending || harness.contain_drop_next
+           || harness.closed_model)
       @(posedge clk);
     self_close = 1'b0;
     drain("own triggers");
-    check(PORT == 0 || h.seen_self_close > 0, "run reached containment on the port's own triggers");
+    check(PORT == 0 || harness.seen_self_close > 0,
+          "run reached containment on the port's own triggers");
 
     // Receive rules for a TLP open at a containment trigger
-    h.force_forward = 1'b1;
+    harness.force_forward = 1'b1;
     rules_at_trigger();
-    h.force_forward = 1'b0;
+    harness.force_forward = 1'b0;
 
     // Credit restart on fc_enable
     $display("[%s] fc_enable restart", NAME);
     fc_enable = 1'b0;
     repeat (3) @(posedge clk);
     check(!fc_valid, "fc_valid falls with fc_enable");
-    repeat (int'(h.urange(5, 40))) @(posedge clk);
+    repeat (int'(harness.urange(5, 40))) @(posedge clk);
     fc_enable = 1'b1;
     wait_fc("restart", FC_RESTART_LIMIT);
     traffic(100, 1'b1);
@@ -400,7 +405,7 @@ module qps_tb_ingress_unit
     fork
       traffic(150, 1'b1);
       begin
-        repeat (int'(h.urange(200, 500))) @(posedge clk);
+        repeat (int'(harness.urange(200, 500))) @(posedge clk);
       end
     join_any
     traffic_epoch++;
@@ -408,9 +413,9 @@ module qps_tb_ingress_unit
     traffic(200, 1'b1);
     drain("after reset");
 
-    h.report();
-    passed = h.passed;
-    failed = h.failed;
+    harness.report();
+    passed = harness.passed;
+    failed = harness.failed;
     done = 1'b1;
   end
 
