@@ -201,6 +201,15 @@ module qps_tb_egress_env
   int                 return_cls     [          $];
   int                 return_data    [          $];
 
+  // Sequence state
+  event        stepped;
+  bit          models_on;
+  bit          traffic_on;
+  int          reset_hold;
+  longint      next_close;
+  longint      reset_cycle;
+  bit          ended;
+
   // Port state
   typedef enum int {
     PORT_OPEN,
@@ -292,6 +301,8 @@ module qps_tb_egress_env
       line_owner[line] = id;
       lines_free--;
       t_lines[id][k] = line;
+      // Keep the byte loop rolled, because unrolled it was the largest part of the generated C++
+      /*verilator unroll_disable*/
       for (int b = 0; b < 64; b++) begin
         int index = 64 * k + b;
         line_data[line][8*b+:8] = (index < body_bytes) ? t_bytes[id][hdr_bytes+index] : 8'($urandom);
@@ -628,7 +639,7 @@ module qps_tb_egress_env
   endfunction
 
   // One cycle of every model, at the falling edge
-  task automatic step();
+  function automatic void step();
     int hdr_store;
 
     // Credits returned by the partner
@@ -1034,7 +1045,7 @@ module qps_tb_egress_env
     end
 
     drive_credits();
-  endtask
+  endfunction
 
   // Sample order-queue pops at the edge that takes them, since inputs change at the falling edge
   always @(posedge clk) begin
@@ -1112,17 +1123,43 @@ module qps_tb_egress_env
     if (full) share_starts_full++;
   endfunction
 
+  // Wait until the models have run the next cycle
   task automatic tick();
-    @(negedge clk);
-    cycle++;
-    step();
+    @(stepped);
+  endtask
+
+  // Stop generating and tick until every TLP from first on has left the sources
+  task automatic drain(int first, bit idle_transmit, string failure);
+    int guard = 0;
+    bit settled;
+    generate_on = 1'b0;
+    do begin
+      tick();
+      guard++;
+      settled = 1'b1;
+      for (int id = first; id < t_count; id++) if (!t_src_done[id]) settled = 1'b0;
+    end while (!(settled && (!idle_transmit || !tx_valid)) && guard < 20000);
+    check(settled, failure);
+  endtask
+
+  // Generate for a window, then drain what it made
+  // With alternate_ready set, transmit ready switches between free and 60% every 500 cycles.
+  task automatic generate_then_drain(int window, bit alternate_ready, bit idle_transmit,
+                                     string failure, output int first);
+    first = t_count;
+    generate_on = 1'b1;
+    for (int k = 0; k < window; k++) begin
+      if (alternate_ready && k % 500 == 0) ready_percent = ((k / 500) % 2 == 0) ? 100 : 60;
+      tick();
+    end
+    ready_percent = 100;
+    drain(first, idle_transmit, failure);
   endtask
 
   // Keep the given sources full and compare their shares with the weights
   task automatic share_window(int sources[$], int weights[$], int payload_dw, int window);
     int weight_sum;
     int guard;
-    bit settled;
     $display("egress %s port %0d: share window, sources %p, weights %p, %0d-dword payloads", NAME,
              PORT, sources, weights, payload_dw);
 
@@ -1165,16 +1202,8 @@ module qps_tb_egress_env
     share_on = 1'b0;
 
     // Drain
-    generate_on = 1'b0;
     ready_percent = 100;
-    guard = 0;
-    do begin
-      tick();
-      guard++;
-      settled = 1'b1;
-      for (int id = 0; id < t_count; id++) if (!t_src_done[id]) settled = 1'b0;
-    end while (!(settled && !tx_valid) && guard < 20000);
-    check(settled, "share window did not drain");
+    drain(0, 1'b1, "share window did not drain");
 
     $display("egress %s port %0d: %0d starts, %0d with every other source waiting", NAME, PORT,
              share_total, share_starts_full);
@@ -1210,20 +1239,10 @@ module qps_tb_egress_env
     int buffered;
     int waited;
     int gapped;
-    int guard;
-    bit settled;
     $display("egress %s port %0d: bank wait window of %0d cycles", NAME, PORT, window);
 
     // Settle, then leave each class one header credit
-    generate_on = 1'b0;
-    guard = 0;
-    do begin
-      tick();
-      guard++;
-      settled = 1'b1;
-      for (int id = 0; id < t_count; id++) if (!t_src_done[id]) settled = 1'b0;
-    end while (!(settled && !tx_valid) && guard < 20000);
-    check(settled, "bank wait window did not start from an idle egress");
+    drain(0, 1'b1, "bank wait window did not start from an idle egress");
     repeat (110) tick();
     for (int c = 0; c < QPS_CLASSES; c++) begin
       hdr_infinite[c]  = 1'b0;
@@ -1240,20 +1259,9 @@ module qps_tb_egress_env
     wait_line = -1;
     wait_on = 1'b1;
     rate_on = 1'b1;
-    first = t_count;
-    generate_on = 1'b1;
-    repeat (window) tick();
-    generate_on = 1'b0;
-    guard = 0;
-    do begin
-      tick();
-      guard++;
-      settled = 1'b1;
-      for (int id = first; id < t_count; id++) if (!t_src_done[id]) settled = 1'b0;
-    end while (!settled && guard < 20000);
+    generate_then_drain(window, 1'b0, 1'b0, "bank wait window did not drain", first);
     wait_on = 1'b0;
     rate_on = 1'b0;
-    check(settled, "bank wait window did not drain");
 
     // Every started TLP kept its beats back to back
     started = 0;
@@ -1284,8 +1292,6 @@ module qps_tb_egress_env
     int first;
     int started;
     int gapped;
-    int guard;
-    bit settled;
     $display("egress %s port %0d: rate window of %0d cycles", NAME, PORT, window);
 
     // Mixed link speeds, negotiated and kept by the sources
@@ -1308,19 +1314,8 @@ module qps_tb_egress_env
 
     // Generate, then drain
     rate_on = 1'b1;
-    first = t_count;
-    generate_on = 1'b1;
-    repeat (window) tick();
-    generate_on = 1'b0;
-    guard = 0;
-    do begin
-      tick();
-      guard++;
-      settled = 1'b1;
-      for (int id = first; id < t_count; id++) if (!t_src_done[id]) settled = 1'b0;
-    end while (!settled && guard < 20000);
+    generate_then_drain(window, 1'b0, 1'b0, "rate window did not drain", first);
     rate_on = 1'b0;
-    check(settled, "rate window did not drain");
 
     // Every started TLP of the window kept its beats back to back
     started = 0;
@@ -1352,9 +1347,7 @@ module qps_tb_egress_env
     int first;
     int late;
     int started;
-    int guard;
     int pairs_before;
-    bit settled;
     $display("egress %s port %0d: head window of %0d cycles", NAME, PORT, window);
 
     // Keep the generator off, because its TLPs are never bad and are picked first
@@ -1372,24 +1365,9 @@ module qps_tb_egress_env
 
     // Generate, then drain
     head_window = 1'b1;
-    first = t_count;
-    generate_on = 1'b1;
-    for (int k = 0; k < window; k++) begin
-      if (k % 500 == 0) ready_percent = ((k / 500) % 2 == 0) ? 100 : 60;
-      tick();
-    end
-    generate_on = 1'b0;
-    ready_percent = 100;
-    guard = 0;
-    do begin
-      tick();
-      guard++;
-      settled = 1'b1;
-      for (int id = first; id < t_count; id++) if (!t_src_done[id]) settled = 1'b0;
-    end while (!(settled && !tx_valid) && guard < 20000);
+    generate_then_drain(window, 1'b1, 1'b1, "head window did not drain", first);
     head_window = 1'b0;
     src_on[GEN] = 1'b1;
-    check(settled, "head window did not drain");
 
     // Count the TLPs that turned bad once the egress had read their header
     late = 0;
@@ -1485,7 +1463,7 @@ module qps_tb_egress_env
     end while (tx_valid && guard < 1000);
   endtask
 
-  task automatic close_port(bit contained, bit link_down);
+  function automatic void close_port(bit contained, bit link_down);
     n_closes++;
     port_state = PORT_CLOSED_STATE;
     close_cycle = cycle;
@@ -1498,12 +1476,13 @@ module qps_tb_egress_env
       fc_limit_valid = 1'b0;
     end
     for (int id = 0; id < t_count; id++) if (!t_src_done[id]) t_closed[id] = 1'b1;
-  endtask
+  endfunction
 
-  initial begin
-    longint next_close;
-    longint reset_cycle;
-    bit ended;
+  // Clear the models and drive idle inputs
+  function automatic void setup();
+    models_on = 1'b0;
+    traffic_on = 1'b0;
+    reset_hold = 0;
     passed = 0;
     failed = 0;
     finished = 1'b0;
@@ -1586,183 +1565,205 @@ module qps_tb_egress_env
     close_bounded = 1'b0;
     last_accept = 0;
     ended = 1'b0;
+  endfunction
 
-    rst_n = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (3) @(negedge clk);
-    port_open = 1'b1;
-    link_up = 1'b1;
-    fc_limit_valid = 1'b1;
-    $display("egress %s port %0d: start, %0d-bit beats", NAME, PORT, WIDTH);
-    next_close  = 2500 + $urandom_range(1500);
-    reset_cycle = CYCLES / 2 + $urandom_range(1000);
-
-    while (cycle < CYCLES + 20000) begin
-      @(negedge clk);
-      cycle++;
-
-      // Phases
-      if (!ended && cycle % 2000 == 0) begin
-        case ($urandom_range(
-            4
-        ))
-          0: begin
-            ready_percent = 100;
-            grant_percent = 100;
-            line_grant_percent = 100;
-          end
-          1: begin
-            ready_percent = 30;
-            grant_percent = 60;
-            line_grant_percent = 50;
-          end
-          default: begin
-            ready_percent = $urandom_range(50, 100);
-            grant_percent = $urandom_range(50, 100);
-            line_grant_percent = $urandom_range(50, 100);
-          end
-        endcase
-        for (int s = 0; s < NSRC; s++) src_gap[s] = $urandom_range(2, 60);
-        for (int s = 1; s < NPORTS; s++) begin
-          src_speed[s]  = ($urandom_range(5) == 0) ? 2 : 5;
-          link_speed[s] = 4'(src_speed[s]);
-        end
-        if (port_state == PORT_OPEN && $urandom_range(3) == 0) begin
-          for (int c = 0; c < QPS_CLASSES; c++) begin
-            hdr_infinite[c]  = 1'b1;
-            data_infinite[c] = 1'b1;
-          end
-        end
-      end
-
-      // Reset in mid-traffic
-      if (cycle == reset_cycle) begin
-        $display("egress %s port %0d: reset at cycle %0d", NAME, PORT, cycle);
-        rst_n = 1'b0;
-        model_reset();
-        for (int s = 0; s < NSRC; s++) enq_in[s] = '0;
-        for (int s = 0; s < NPORTS; s++) begin
-          takeback_req[s] = '0;
-          live_in[s] = '0;
-        end
-        hdr_rd_rsp = '{default: '0};
-        hdr_rd_gnt = '{default: 1'b0};
-        line_rd_rsp = '0;
-        line_rd_gnt = 1'b0;
-        port_state = PORT_OPEN;
-        port_open = 1'b1;
-        link_up = 1'b1;
-        fc_limit_valid = 1'b1;
-        drive_credits();
-        repeat (3) @(negedge clk);
-        rst_n = 1'b1;
-        continue;
-      end
-
-      // Stall episode: no transmit ready for longer than the timeout
-      if (!ended && port_state == PORT_OPEN && !stall_episode && cycle % 5000 == 1000) begin
-        stall_episode = 1'b1;
-      end
-      if (stall_episode) begin
-        if (stalled) stall_seen = 1'b1;
-
-        // Check that a picked TLP with a bad tail is released without waiting for transmit ready
-        if (port_state == PORT_OPEN && port_open) begin
-          for (int id = 0; id < t_count; id++) begin
-            if (!t_in_dut[id] || t_discarded[id] || !t_final[id] || !bad_state(t_state[id]))
-              continue;
-            if (t_hdr_cycle[id] < 0 || cycle - t_hdr_cycle[id] < BAD_RELEASE_CYCLES
-                || cycle - t_final_cycle[id] < BAD_RELEASE_CYCLES)
-              continue;
-            if (!t_stall_held[id])
-              check(1'b0, $sformatf("bad TLP %0d still held %0d cycles into a transmit stall", id,
-                                    BAD_RELEASE_CYCLES));
-            t_stall_held[id] = 1'b1;
-          end
-        end
-        if (cycle - last_accept > STALL_TIMEOUT + 40 || port_state != PORT_OPEN)
-          stall_episode = 1'b0;
-      end
-      if (stalled) check(cycle - last_accept >= STALL_TIMEOUT - 2, "stall flagged early");
-
-      // Close and reopen
-      if (!ended && port_state == PORT_OPEN && cycle >= next_close && !stall_episode) begin
-        automatic bit contained = $urandom_range(1);
-        automatic bit link_down = contained ? ($urandom_range(2) == 0) : 1'b1;
-        close_port(contained, link_down);
-        $display("egress %s port %0d: close at cycle %0d (contained %0d, link down %0d)", NAME,
-                 PORT, cycle, contained, link_down);
-      end else if (port_state == PORT_CLOSED_STATE) begin
-        if (cycle == close_cycle + 12 && link_up) begin
-          link_up = 1'b0;
-          fc_limit_valid = 1'b0;
-        end
-        if (cycle > close_cycle + 5000) begin
-          check(1'b0, $sformatf(
-                "port did not drain (queue empty %0d, fetch idle %0d, consume idle %0d, transmit valid %0d)",
-                u_dut.queue_empty, u_dut.fetch_idle, u_dut.consume_idle, tx_valid));
-          for (int id = 0; id < t_count; id++)
-          if (t_in_dut[id] && !t_discarded[id])
-            $display("egress %s port %0d: TLP %0d held, source %0d class %0d tail %0d, INTx %0d, popped at %0d",
-                     NAME, PORT, id, t_src[id], t_cls[id], t_state[id], t_intx[id], t_pop_cycle[id]);
-          port_state = PORT_OPEN;
-        end
-        // Reopen on drained of the last cycle, as containment does
-        if (drained_last && cycle > close_cycle + 40 && $urandom_range(3) == 0) begin
-          for (int id = 0; id < t_count; id++)
-          if (t_in_dut[id] && !t_discarded[id] && t_closed[id] && t_enq_cycle[id] < cycle - 3)
-            check(1'b0, $sformatf("drained while TLP %0d is still held", id));
-          port_state = PORT_OPEN;
-          port_open = 1'b1;
-          port_contained = 1'b0;
-          link_up = 1'b1;
-          fc_limit_valid = 1'b1;
-          reset_credits();
-          next_close = cycle + 2000 + $urandom_range(4000);
-          close_bounded = 1'b0;
-        end
-      end
-
-      // End of traffic
-      if (!ended && cycle >= CYCLES) begin
-        ended = 1'b1;
-        generate_on = 1'b0;
+  // Change the handshake rates, source gaps and link speeds every 2,000 cycles
+  function automatic void change_phase();
+    case ($urandom_range(4))
+      0: begin
         ready_percent = 100;
         grant_percent = 100;
         line_grant_percent = 100;
-        $display("egress %s port %0d: stopping traffic after %0d TLPs", NAME, PORT, t_count);
       end
-      if (ended && port_state == PORT_OPEN) begin
-        automatic bit settled = 1'b1;
-        for (int id = 0; id < t_count; id++) if (!t_src_done[id]) settled = 1'b0;
-        if (settled && !tx_valid) break;
+      1: begin
+        ready_percent = 30;
+        grant_percent = 60;
+        line_grant_percent = 50;
       end
+      default: begin
+        ready_percent = $urandom_range(50, 100);
+        grant_percent = $urandom_range(50, 100);
+        line_grant_percent = $urandom_range(50, 100);
+      end
+    endcase
+    for (int s = 0; s < NSRC; s++) src_gap[s] = $urandom_range(2, 60);
+    for (int s = 1; s < NPORTS; s++) begin
+      src_speed[s]  = ($urandom_range(5) == 0) ? 2 : 5;
+      link_speed[s] = 4'(src_speed[s]);
+    end
+    if (port_state == PORT_OPEN && $urandom_range(3) == 0) begin
+      for (int c = 0; c < QPS_CLASSES; c++) begin
+        hdr_infinite[c]  = 1'b1;
+        data_infinite[c] = 1'b1;
+      end
+    end
+  endfunction
 
-      step();
+  // Clear the models and every input the sources drive, as a reset does
+  function automatic void reset_inputs();
+    model_reset();
+    for (int s = 0; s < NSRC; s++) enq_in[s] = '0;
+    for (int s = 0; s < NPORTS; s++) begin
+      takeback_req[s] = '0;
+      live_in[s] = '0;
+    end
+    hdr_rd_rsp = '{default: '0};
+    hdr_rd_gnt = '{default: 1'b0};
+    line_rd_rsp = '0;
+    line_rd_gnt = 1'b0;
+    port_state = PORT_OPEN;
+    port_open = 1'b1;
+    link_up = 1'b1;
+    fc_limit_valid = 1'b1;
+    drive_credits();
+  endfunction
+
+  // Hold transmit ready low past the timeout every 5,000 cycles
+  function automatic void watch_stall();
+    if (!ended && port_state == PORT_OPEN && !stall_episode && cycle % 5000 == 1000) begin
+      stall_episode = 1'b1;
+    end
+    if (stall_episode) begin
+      if (stalled) stall_seen = 1'b1;
+
+      // Check that a picked TLP with a bad tail is released without waiting for transmit ready
+      if (port_state == PORT_OPEN && port_open) begin
+        for (int id = 0; id < t_count; id++) begin
+          if (!t_in_dut[id] || t_discarded[id] || !t_final[id] || !bad_state(t_state[id]))
+            continue;
+          if (t_hdr_cycle[id] < 0 || cycle - t_hdr_cycle[id] < BAD_RELEASE_CYCLES
+              || cycle - t_final_cycle[id] < BAD_RELEASE_CYCLES)
+            continue;
+          if (!t_stall_held[id])
+            check(1'b0, $sformatf("bad TLP %0d still held %0d cycles into a transmit stall", id,
+                                  BAD_RELEASE_CYCLES));
+          t_stall_held[id] = 1'b1;
+        end
+      end
+      if (cycle - last_accept > STALL_TIMEOUT + 40 || port_state != PORT_OPEN)
+        stall_episode = 1'b0;
+    end
+    if (stalled) check(cycle - last_accept >= STALL_TIMEOUT - 2, "stall flagged early");
+  endfunction
+
+  // Close the port at random, and reopen it once it has drained
+  function automatic void close_or_reopen();
+    if (!ended && port_state == PORT_OPEN && cycle >= next_close && !stall_episode) begin
+      automatic bit contained = $urandom_range(1);
+      automatic bit link_down = contained ? ($urandom_range(2) == 0) : 1'b1;
+      close_port(contained, link_down);
+      $display("egress %s port %0d: close at cycle %0d (contained %0d, link down %0d)", NAME,
+               PORT, cycle, contained, link_down);
+    end else if (port_state == PORT_CLOSED_STATE) begin
+      if (cycle == close_cycle + 12 && link_up) begin
+        link_up = 1'b0;
+        fc_limit_valid = 1'b0;
+      end
+      if (cycle > close_cycle + 5000) begin
+        check(1'b0, $sformatf(
+              "port did not drain (queue empty %0d, fetch idle %0d, consume idle %0d, transmit valid %0d)",
+              u_dut.queue_empty, u_dut.fetch_idle, u_dut.consume_idle, tx_valid));
+        for (int id = 0; id < t_count; id++)
+        if (t_in_dut[id] && !t_discarded[id])
+          $display("egress %s port %0d: TLP %0d held, source %0d class %0d tail %0d, INTx %0d, popped at %0d",
+                   NAME, PORT, id, t_src[id], t_cls[id], t_state[id], t_intx[id], t_pop_cycle[id]);
+        port_state = PORT_OPEN;
+      end
+      // Reopen on drained of the last cycle, as containment does
+      if (drained_last && cycle > close_cycle + 40 && $urandom_range(3) == 0) begin
+        for (int id = 0; id < t_count; id++)
+        if (t_in_dut[id] && !t_discarded[id] && t_closed[id] && t_enq_cycle[id] < cycle - 3)
+          check(1'b0, $sformatf("drained while TLP %0d is still held", id));
+        port_state = PORT_OPEN;
+        port_open = 1'b1;
+        port_contained = 1'b0;
+        link_up = 1'b1;
+        fc_limit_valid = 1'b1;
+        reset_credits();
+        next_close = cycle + 2000 + $urandom_range(4000);
+        close_bounded = 1'b0;
+      end
+    end
+  endfunction
+
+  // Stop the traffic at CYCLES, and tell when everything has left an open port
+  function automatic bit traffic_done();
+    if (!ended && cycle >= CYCLES) begin
+      ended = 1'b1;
+      generate_on = 1'b0;
+      ready_percent = 100;
+      grant_percent = 100;
+      line_grant_percent = 100;
+      $display("egress %s port %0d: stopping traffic after %0d TLPs", NAME, PORT, t_count);
+    end
+    if (ended && port_state == PORT_OPEN) begin
+      for (int id = 0; id < t_count; id++) if (!t_src_done[id]) return 1'b0;
+      return !tx_valid;
+    end
+    return 1'b0;
+  endfunction
+
+  // One cycle of the models and of the random traffic sequence
+  function automatic void model_cycle();
+    cycle++;
+    if (traffic_on && !ended && cycle % 2000 == 0) change_phase();
+
+    // Reset in mid-traffic, held for three cycles
+    if (traffic_on && cycle == reset_cycle) begin
+      $display("egress %s port %0d: reset at cycle %0d", NAME, PORT, cycle);
+      rst_n = 1'b0;
+      reset_inputs();
+      reset_hold = 3;
+      return;
+    end
+
+    if (traffic_on) begin
+      watch_stall();
+      close_or_reopen();
+      if (traffic_done()) begin
+        traffic_on = 1'b0;
+        ->stepped;
+        return;
+      end
+    end
+
+    step();
+    if (traffic_on) begin
       drained_last = drained;
+      if (cycle >= CYCLES + 20000) traffic_on = 1'b0;
     end
+    ->stepped;
+  endfunction
 
-    // Weighted shares of two or more full sources
-    begin
-      int sources[$];
-      for (int s = 0; s < NPORTS; s++) if (depth[s][QPS_CLS_P] > 0) sources.push_back(s);
-      if (sources.size() >= 2) begin
-        share_window('{sources[0], sources[1]}, '{1, 4}, 64, SHARE_WINDOW);
-        share_window('{sources[0], sources[1]}, '{4, 0}, 32, SHARE_WINDOW);
-        if (sources.size() >= 4)
-          share_window('{sources[0], sources[1], sources[2], sources[3]}, '{0, 3, 1, 4}, 64,
-                       SHARE_WINDOW);
-      end else begin
-        $display("egress %s port %0d: one port source, no share window", NAME, PORT);
-      end
+  // Run the models at every falling edge
+  // They run in a block with no wait inside, which is compiled once as a plain function. Called
+  // from every wait of the test sequence instead, they made the C++ many times larger.
+  always @(negedge clk) begin
+    if (models_on && reset_hold > 0) begin
+      reset_hold--;
+      if (reset_hold == 0) rst_n = 1'b1;
+    end else if (models_on) begin
+      model_cycle();
     end
+  end
 
-    rate_window(3000);
-    bank_wait_window(6000);
-    head_window_run(3000);
-    full_close_window(1500);
+  // Weighted shares of two or more full sources
+  task automatic share_windows();
+    int sources[$];
+    for (int s = 0; s < NPORTS; s++) if (depth[s][QPS_CLS_P] > 0) sources.push_back(s);
+    if (sources.size() >= 2) begin
+      share_window('{sources[0], sources[1]}, '{1, 4}, 64, SHARE_WINDOW);
+      share_window('{sources[0], sources[1]}, '{4, 0}, 32, SHARE_WINDOW);
+      if (sources.size() >= 4)
+        share_window('{sources[0], sources[1], sources[2], sources[3]}, '{0, 3, 1, 4}, 64,
+                     SHARE_WINDOW);
+    end else begin
+      $display("egress %s port %0d: one port source, no share window", NAME, PORT);
+    end
+  endtask
 
+  // Check the outcomes and print the totals
+  function automatic void final_report();
     final_checks();
     check(stall_seen, "stall timer never fired");
     check(n_delivered > 100 && n_closes > 0 && n_taken > 0 && n_nullified > 0,
@@ -1776,6 +1777,38 @@ module qps_tb_egress_env
              n_stall_bad);
     $display("egress %s port %0d: %0d INTx messages consumed, %0d events", NAME, PORT, n_intx,
              n_intx_evt);
+  endfunction
+
+  initial begin
+    setup();
+
+    // Reset, then open the port
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    port_open = 1'b1;
+    link_up = 1'b1;
+    fc_limit_valid = 1'b1;
+    $display("egress %s port %0d: start, %0d-bit beats", NAME, PORT, WIDTH);
+    next_close  = 2500 + $urandom_range(1500);
+    reset_cycle = CYCLES / 2 + $urandom_range(1000);
+
+    // Start the models at the next falling edge, with the random traffic first
+    @(posedge clk);
+    models_on  = 1'b1;
+    traffic_on = 1'b1;
+    while (traffic_on) tick();
+
+    // Run the directed windows
+    share_windows();
+    rate_window(3000);
+    bank_wait_window(6000);
+    head_window_run(3000);
+    full_close_window(1500);
+    models_on = 1'b0;
+
+    final_report();
     finished = 1'b1;
   end
 
