@@ -201,8 +201,11 @@ class qps_dll_rx;
 
   function void consume(qps_tlp tlp);
     int k = int'(tlp.tlp_class());
+    int header_before = consumed_h[k];
+    int data_before = consumed_d[k];
     consumed_h[k] = credit_add(consumed_h[k], 1, 8);
     consumed_d[k] = credit_add(consumed_d[k], tlp.data_credits(), 12);
+    qps_cover::credits_counted(1'b0, k, header_before, consumed_h[k], data_before, consumed_d[k]);
   endfunction
 
   function string credit_state();
@@ -500,6 +503,7 @@ class qps_dll_tx;
   endfunction
 
   function void link_down();
+    qps_cover::transmit_cut(link.port, in_frame && !frame_cut, bytes);
     returns.delete();
     if (in_frame && frame_counted) uncount();
     frame_counted = 1'b0;
@@ -509,6 +513,8 @@ class qps_dll_tx;
   // Count the credits of a TLP the switch started, checking them first
   function void count_start();
     int k;
+    int header_before;
+    int data_before;
     qps_tlp header;
     if (bytes.size() < 12 || (bytes[0][5] && bytes.size() < 16)) return;
     header = qps_tlp::from_bytes(bytes);
@@ -532,8 +538,12 @@ class qps_dll_tx;
                         consumed_d[k],
                         frame_data_credits
                         ));
+    header_before = consumed_h[k];
+    data_before = consumed_d[k];
     consumed_h[k] = credit_add(consumed_h[k], 1, 8);
     consumed_d[k] = credit_add(consumed_d[k], frame_data_credits, 12);
+    qps_cover::infinite_credits(k, init_h[k]);
+    qps_cover::credits_counted(1'b1, k, header_before, consumed_h[k], data_before, consumed_d[k]);
     frame_counted = 1'b1;
   endfunction
 

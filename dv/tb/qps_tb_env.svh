@@ -190,6 +190,7 @@ class qps_cfg_agent;
         replies[tag].payload[0]
       };
     replies.delete(tag);
+    if (!write) qps_cover::config_read(offset, status, data_out);
   endtask
 
   function bit [15:0] bridge_id(int port);
@@ -285,9 +286,11 @@ class qps_env extends qps_port_listener;
 
   // Listener callbacks
   virtual function void rx_started(int port, qps_rx_item item);
+    qps_cover::rx_started(port, item);
   endfunction
 
   virtual function void rx_finished(int port, qps_rx_item item);
+    qps_cover::rx_finished(this, port, item);
     model.record_due = item.end_cycle + qps_model::RECORD_LATENCY;
     if (item.aborted) begin
       qps_report::debug($sformatf("port %0d: %s from %0d cut at %0d%s", port, item.tlp.sprint(),
@@ -356,6 +359,7 @@ class qps_env extends qps_port_listener;
 
   virtual function void link_changed(int port, bit up);
     qps_report::debug($sformatf("port %0d link %s", port, up ? "up" : "down"));
+    qps_cover::link_changed(port, up);
     model.link_changed(port, up);
   endfunction
 
@@ -383,6 +387,7 @@ class qps_env extends qps_port_listener;
 
   // Assert rst_n for some cycles; the model starts over with it
   task reset(int cycles = 20);
+    qps_cover::reset_asserted(this);
     in_reset = 1'b1;
     ctrl.rst_n <= 1'b0;
     model.reset();

@@ -1000,6 +1000,7 @@ class qps_model extends qps_commit_hook;
 
   // Outcome of a TLP toward a port that is closed or closes
   function void add_closed_outcome(qps_expect item, int source, int target, qps_tlp tlp);
+    qps_cover::closed_outcome(this, source, target, tlp);
     if (item.ingress == null) begin
       item.add(drop_at(target, REASON_PORT_CLOSED, tlp));
       return;
@@ -1112,6 +1113,9 @@ class qps_model extends qps_commit_hook;
     reason = malformed_check(port, tlp, frame_dwords);
     if (reason < 0 && rx.over_credit) reason = REASON_OVERFLOW;
     if (reason < 0) reason = malformed_after_credits(port, tlp, frame_dwords);
+    if (reason == REASON_MALFORMED)
+      qps_cover::malformed(tlp, frame_dwords, max_payload(port),
+                           malformed_check(port, tlp, frame_dwords) >= 0);
     if (reason == REASON_OVERFLOW) begin
       finish_drop(item, port, REASON_OVERFLOW, KIND_OVERFLOW, tlp);
       trigger(port, TRIGGER_OVERFLOW, rx.end_cycle);
@@ -1341,6 +1345,7 @@ class qps_model extends qps_commit_hook;
   endfunction
 
   function void finish(qps_expect item, qps_tlp tlp, int port);
+    qps_cover::finished(item, tlp);
     if (tlp.ep) add_record(port, REASON_POISONED, port, tlp);
     sb.expect_item(item);
   endfunction
@@ -1354,6 +1359,7 @@ class qps_model extends qps_commit_hook;
 
   // Containment trigger on a downstream port
   function void trigger(int port, int which, longint cycle);
+    qps_cover::trigger(this, port, which, cycle);
     if (port == 0) return;
     if (!ctn_control(port, which)) return;
 
@@ -1427,6 +1433,7 @@ class qps_model extends qps_commit_hook;
   function void apply_write(qps_cfg_write write);
     int bridge = write.bridge;
     bit release_port = 1'b0;
+    qps_cover::register_write(this, write);
     captured_bus[bridge] = write.bus;
     if (write.offset == REG_CTN_STS && write.be[0] && write.data[0] && contained[bridge])
       release_port = 1'b1;
@@ -1504,6 +1511,7 @@ class qps_model extends qps_commit_hook;
   // Upstream link-down resets the switch and discards what it holds
   // A TLP can still complete in the cycle the link falls, so the discard waits a few cycles
   function void upstream_down();
+    qps_cover::upstream_down(sb);
     qps_report::info("model: upstream link down, hot reset");
     hot_reset_records();
     hot_reset();

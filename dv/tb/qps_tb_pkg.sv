@@ -19,12 +19,14 @@ package qps_tb_pkg;
   localparam int NUM_PORTS = NUM_DOWN + 1;
 
   `include "qps_tb_report.svh"
+  typedef class qps_cover;
   `include "qps_tb_tlp.svh"
   `include "qps_tb_dll.svh"
   `include "qps_tb_scoreboard.svh"
   `include "qps_tb_regs.svh"
   `include "qps_tb_model.svh"
   `include "qps_tb_env.svh"
+  `include "qps_tb_cover.svh"
   `include "qps_tb_test.svh"
   `include "qps_tb_tests.svh"
   `include "qps_tb_directed.svh"

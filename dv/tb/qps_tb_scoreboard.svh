@@ -322,6 +322,7 @@ class qps_scoreboard;
       foreach (message.alts[a])
       if (message.alts[a].kind == OUT_ANSWER && message.alts[a].port == 0) begin
         pass_count[PASS_CONFIG_WRITE_CPL]++;
+        qps_cover::ordering_pass(PASS_CONFIG_WRITE_CPL);
         return;
       end
     end
@@ -345,7 +346,10 @@ class qps_scoreboard;
   function void count_passes(qps_expect item, int port);
     int seen[int];
     foreach (item.permitted[i]) if (item.permitted_at[i] == port) seen[item.permitted[i]] = 1;
-    foreach (seen[kind]) pass_count[kind]++;
+    foreach (seen[kind]) begin
+      pass_count[kind]++;
+      qps_cover::ordering_pass(kind);
+    end
   endfunction
 
   function void report_passes(string name);
@@ -369,6 +373,7 @@ class qps_scoreboard;
         item.met_alt = a;
         item.met_cycle = qps_report::cycle;
         matched_count++;
+        qps_cover::delivered(port, item, alt);
         qps_report::pass();
         qps_report::debug($sformatf("port %0d delivered %s", port, tlp.sprint()));
         if (alt.kind == OUT_FORWARD) begin

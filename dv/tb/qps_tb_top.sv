@@ -131,6 +131,25 @@ module qps_tb_top;
       .dn_fc_limit_valid(dn_fc_limit_valid)
   );
 
+  // Cover points
+  qps_tb_cover #(
+      .N(N)
+  ) u_cover (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .up_tx_valid    (up_if.tx_valid),
+      .up_tx_ready    (up_if.tx_ready),
+      .up_tx_eop      (up_if.tx_eop),
+      .up_tx_nullify  (up_if.tx_nullify),
+      .up_link_up     (up_if.link_up),
+      .dn_tx_valid    (dn_tx_valid),
+      .dn_tx_ready    (dn_tx_ready),
+      .dn_tx_eop      (dn_tx_eop),
+      .dn_tx_nullify  (dn_tx_nullify),
+      .dn_hot_reset   (dn_hot_reset),
+      .dn_link_disable(dn_link_disable)
+  );
+
   // Hand the interfaces to the classes
   virtual qps_port_if port_vif[NUM_PORTS];
 
