@@ -10,26 +10,17 @@ build_jobs=${BUILD_JOBS:-2}
 out=build/coverage
 threshold=90
 
+# COVERAGE_DAT names a folder that already holds one coverage file per run, such as the one
+# make test writes. Without it the script builds and runs everything itself.
+dat=${COVERAGE_DAT:-}
+own_runs=1
+[ -n "$dat" ] && own_runs=0
+[ -n "$dat" ] || dat=$out/dat
+
 for tool in verilator verilator_coverage python3; do
   command -v "$tool" >/dev/null || { echo "coverage: $tool is missing"; exit 1; }
 done
-mkdir -p "$out/dat" "$out/logs"
-rm -f "$out"/dat/*.dat "$out"/logs/*
-
-# Build both tops with coverage, one after the other, with the split output of the test builds. Their
-# own main writes the coverage file of a run that fails a check, where Verilator's main aborts.
-for build in storage accel; do
-  echo "coverage: build $build"
-  MAKEFLAGS=-j$build_jobs VERILATE_MAIN=scripts/coverage_main.cpp scripts/verilate.sh qps_tb_top "$out/tb_$build" --coverage-line \
-    --coverage-user -D"QPS_BUILD_${build^^}" -f "rtl/qps_${build}.f" -f dv/tb/tb.f \
-    >"$out/logs/build_$build.log" 2>&1
-  rc=$?
-  if [ "$rc" -ne 0 ]; then
-    echo "coverage: FAILED build of $build (log: $out/logs/build_$build.log)"
-    tail -5 "$out/logs/build_$build.log"
-    exit 1
-  fi
-done
+mkdir -p "$out/logs" "$dat"
 
 # List the runs of the test list
 runs=()
@@ -41,53 +32,83 @@ while read -r test_build test seeds; do
     done
   done
 done < <(grep -v '^#' dv/tests.txt | awk 'NF')
+[ "${#runs[@]}" -gt 0 ] || { echo "coverage: FAILED no runs in dv/tests.txt"; exit 1; }
 
-# Start the long runs first, as make test does
-slow_runs=" storage_random_events_3 storage_intx_aggregate_1 accel_intx_aggregate_1 storage_intx_behind_credits_1 
-  accel_intx_behind_credits_1 storage_credit_wrap_1 accel_credit_wrap_1 storage_config_regs_1 "
-first=()
-rest=()
-for run in "${runs[@]}"; do
-  if [[ "$slow_runs" == *" ${run%% *} "* ]]; then first+=("$run"); else rest+=("$run"); fi
-done
-runs=("${first[@]}" "${rest[@]}")
+if [ "$own_runs" -eq 1 ]; then
+  rm -f "$dat"/*.dat "$out"/logs/*
 
-# Run each test into its own coverage file
-run_one() {
-  local name=$1 build=$2 test=$3 seed=$4 out=build/coverage
-  echo "coverage: run $name"
-  timeout 900 "$out/tb_$build/Vqps_tb_top" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 +verilator+coverage+file+"$out/dat/$name.dat" >"$out/logs/$name.log" 2>&1
-  echo $? >"$out/logs/$name.rc"
-}
-export -f run_one
-printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+  # Build both tops with coverage, one after the other, with the split output of the test builds.
+  # Their own main writes the coverage file of a run that fails a check, where Verilator's main
+  # aborts.
+  for build in storage accel; do
+    echo "coverage: build $build"
+    MAKEFLAGS=-j$build_jobs VERILATE_MAIN=scripts/coverage_main.cpp scripts/verilate.sh qps_tb_top \
+      "$out/tb_$build" --coverage-line --coverage-user -D"QPS_BUILD_${build^^}" \
+      -f "rtl/qps_${build}.f" -f dv/tb/tb.f >"$out/logs/build_$build.log" 2>&1
+    rc=$?
+    if [ "$rc" -ne 0 ]; then
+      echo "coverage: FAILED build of $build (log: $out/logs/build_$build.log)"
+      tail -5 "$out/logs/build_$build.log"
+      exit 1
+    fi
+  done
+
+  # Start the long runs first, as make test does
+  slow_runs=" storage_random_events_3 storage_intx_aggregate_1 accel_intx_aggregate_1 storage_intx_behind_credits_1 
+    accel_intx_behind_credits_1 storage_credit_wrap_1 accel_credit_wrap_1 storage_config_regs_1 "
+  first=()
+  rest=()
+  for run in "${runs[@]}"; do
+    if [[ "$slow_runs" == *" ${run%% *} "* ]]; then first+=("$run"); else rest+=("$run"); fi
+  done
+
+  # Run each test into its own coverage file
+  run_one() {
+    local name=$1 build=$2 test=$3 seed=$4 out=build/coverage
+    echo "coverage: run $name"
+    timeout 900 "$out/tb_$build/Vqps_tb_top" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
+      +verilator+rand+reset+2 +verilator+coverage+file+"$out/dat/$name.dat" >"$out/logs/$name.log" 2>&1
+    echo $? >"$out/logs/$name.rc"
+  }
+  export -f run_one
+  printf '%s\n' "${first[@]}" "${rest[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+else
+  echo "coverage: reporting from the coverage files in $dat"
+fi
 
 # A run without a coverage file leaves the figures incomplete
 missing=0
+files=()
 for run in "${runs[@]}"; do
   name=${run%% *}
-  rc=$(cat "$out/logs/$name.rc" 2>/dev/null || echo none)
-  if [ ! -s "$out/dat/$name.dat" ]; then
+  if [ ! -s "$dat/$name.dat" ]; then
+    rc=unknown
+    [ "$own_runs" -eq 0 ] || rc=$(cat "$out/logs/$name.rc" 2>/dev/null || echo none)
     echo "coverage: FAILED $name wrote no coverage file (exit $rc)"
     missing=$((missing + 1))
-  elif [ "$rc" != 0 ]; then
-    echo "coverage: $name exited with $rc, its coverage is counted"
+    continue
   fi
+  files+=("$dat/$name.dat")
+  [ "$own_runs" -eq 1 ] || continue
+  rc=$(cat "$out/logs/$name.rc" 2>/dev/null || echo none)
+  [ "$rc" = 0 ] || echo "coverage: $name exited with $rc, its coverage is counted"
 done
 [ "$missing" -eq 0 ] || exit 1
+echo "coverage: merging ${#files[@]} coverage files"
 
 # Merge and report
-verilator_coverage --write "$out/merged.dat" "$out"/dat/*.dat >"$out/logs/merge.log" 2>&1 || {
+verilator_coverage --write "$out/merged.dat" "${files[@]}" >"$out/logs/merge.log" 2>&1 || {
   echo "coverage: FAILED merge (log: $out/logs/merge.log)"
   exit 1
 }
-python3 - "$out/merged.dat" dv/coverage_exclusions.txt "$threshold" <<'EOF'
+python3 - "$out" dv/coverage_exclusions.txt "$threshold" "${files[@]}" <<'EOF'
+import os
 import re
 import sys
 from collections import defaultdict
 
-merged, exclusions_file, threshold = sys.argv[1], sys.argv[2], float(sys.argv[3])
+out, exclusions_file, threshold = sys.argv[1], sys.argv[2], float(sys.argv[3])
+run_files = sys.argv[4:]
 
 # Read the exclusions: file, first line, last line, reason
 exclusions = []
@@ -103,29 +124,36 @@ for number, text in enumerate(open(exclusions_file), 1):
 def excluded(path, line):
     return any(path == f and first <= line <= last for f, first, last in exclusions)
 
+def read_points(path, user_only=False):
+    points = []
+    for text in open(path, encoding='latin-1'):
+        if not text.startswith('C '):
+            continue
+        if user_only and 'v_user' not in text:
+            continue
+        match = re.match(r"C '(.*)' (\d+)\s*$", text)
+        if not match:
+            sys.exit(f'coverage: FAILED unparsed coverage line in {path}: {text[:80]}')
+        fields = dict(item.split('\x02', 1) for item in match.group(1).split('\x01') if '\x02' in item)
+        points.append((fields, int(match.group(2))))
+    return points
+
 # Read the merged coverage points
-points = []
-for text in open(merged, encoding='latin-1'):
-    if not text.startswith('C '):
-        continue
-    match = re.match(r"C '(.*)' (\d+)\s*$", text)
-    if not match:
-        sys.exit(f'coverage: FAILED unparsed coverage line: {text[:80]}')
-    fields = dict(item.split('\x02', 1) for item in match.group(1).split('\x01') if '\x02' in item)
-    points.append((fields, int(match.group(2))))
+points = read_points(os.path.join(out, 'merged.dat'))
 if not points:
     sys.exit('coverage: FAILED no coverage points in the merged file')
 
 # Sort RTL points into lines and branches, and collect cover points
 lines = defaultdict(dict)
 branches = defaultdict(lambda: [0, 0])
-covers = []
+covers = {}
 skipped = 0
 for fields, count in points:
     path = fields.get('f', '')
     page = fields.get('page', '')
     if page.startswith('v_user'):
-        covers.append((fields.get('h', '') + ' ' + fields.get('o', ''), path, fields.get('l', ''), count))
+        key = (fields.get('o', ''), path, fields.get('l', ''))
+        covers[key] = covers.get(key, 0) + count
         continue
     if not path.startswith('rtl/') or not page.startswith(('v_line', 'v_branch')):
         continue
@@ -178,7 +206,7 @@ print(f"{'total':<12} {total[0]:>7}/{total[1]:<7} {line_pct:>6.1f}% "
       f"{total[2]:>6}/{total[3]:<6} {branch_pct:>7.1f}%")
 
 # List unhit line ranges per file
-with open('build/coverage/uncovered.txt', 'w') as report:
+with open(os.path.join(out, 'uncovered.txt'), 'w') as report:
     for path in sorted(lines):
         missed = sorted(line for line, count in lines[path].items() if count == 0)
         ranges = []
@@ -189,12 +217,32 @@ with open('build/coverage/uncovered.txt', 'w') as report:
                 ranges.append([line, line])
         for low, high in ranges:
             report.write(f"{path}:{low}-{high}\n")
-print("coverage: unhit line ranges in build/coverage/uncovered.txt")
+print(f"coverage: unhit line ranges in {out}/uncovered.txt")
 
-print(f"coverage: {len(covers)} cover points")
-for name, path, line, count in sorted(covers):
-    print(f"cover {count:>8}  {name.strip()}  ({path}:{line})")
-unhit = sum(1 for cover in covers if cover[3] == 0)
+# Count the cover points per build and name the runs that hit each one
+per_build = defaultdict(lambda: defaultdict(int))
+hit_by = defaultdict(list)
+for run_file in run_files:
+    run = os.path.basename(run_file)[:-4]
+    build = run.split('_', 1)[0]
+    for fields, count in read_points(run_file, user_only=True):
+        if not fields.get('page', '').startswith('v_user'):
+            continue
+        key = (fields.get('o', ''), fields.get('f', ''), fields.get('l', ''))
+        per_build[key][build] += count
+        if count > 0:
+            hit_by[key].append(run)
+with open(os.path.join(out, 'cover_points.txt'), 'w') as report:
+    for key in sorted(covers, key=lambda k: (k[1], int(k[2] or 0))):
+        report.write(f"{key[0]}: {' '.join(hit_by[key]) or 'never hit'}\n")
+
+print(f"coverage: {len(covers)} cover points (total, storage, accel)")
+for key in sorted(covers, key=lambda k: (k[1], int(k[2] or 0))):
+    name, path, line = key
+    print(f"cover {covers[key]:>9} {per_build[key]['storage']:>9} {per_build[key]['accel']:>9}  "
+          f"{name}  ({path}:{line}){'' if covers[key] else '  NEVER HIT'}")
+print(f"coverage: runs that hit each cover point in {out}/cover_points.txt")
+unhit = sum(1 for count in covers.values() if count == 0)
 
 failed = False
 if line_pct < threshold or branch_pct < threshold:
@@ -207,6 +255,7 @@ if not covers:
 if unhit:
     print(f"coverage: target missed, {unhit} cover points never hit")
     failed = True
-print(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
+print(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, "
+      f"cover points {len(covers) - unhit} of {len(covers)} hit")
 sys.exit(1 if failed else 0)
 EOF
