@@ -371,10 +371,180 @@ Coverage
 its seeds with one coverage file per run, merges them with
 ``verilator_coverage`` and reports line and branch coverage of the files in
 ``rtl/``, per unit and in total, followed by the hit count of every cover
-point. The script counts the points on Verilator's branch pages
-(``v_branch``) as branches. This parsing has not yet been run on a merged
-coverage file. Exclusions
-are listed in ``dv/coverage_exclusions.txt`` as a line range and a reason. The
-script fails when lines or branches are below 90%, when any cover point is
-never hit, when no cover point exists, or when a run writes no coverage file.
-Unhit line ranges are written to ``build/coverage/uncovered.txt``.
+point in total and per build. Lines and branches are the points on
+Verilator's line and branch pages. Exclusions are listed in
+``dv/coverage_exclusions.txt`` as a line range and a reason. The script
+fails when lines or branches are below 90%, when any cover point is never
+hit, when no cover point exists, or when a run of the test list has no
+coverage file. Unhit line ranges are written to
+``build/coverage/uncovered.txt``, and the runs that hit each cover point to
+``build/coverage/cover_points.txt``.
+
+When you already have one coverage file per run, for example from a test run
+with coverage builds, you can report from them without building anything.
+Set ``COVERAGE_DAT`` to their folder. Each file must be named after its run
+as ``<build>_<test>_<seed>.dat``, and the builds must use
+``scripts/coverage_main.cpp`` as their main so that a run that fails a check
+still writes its file.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in the module
+``qps_tb_cover``, which ``qps_tb_top`` instantiates. Most of them count
+events of the testbench classes: the scoreboard's matches and permitted
+passes, the reference model's triggers, routing decisions and register
+writes, and the port models' credit counters and link changes. The classes
+raise a counter in the class ``qps_cover``, and the module turns each change
+of a counter into a one-cycle pulse that its cover property counts. The last
+four points watch the ports of the switch directly. Verilator also counts an
+immediate ``cover`` inside a class function, but only under the label
+``cover`` with no name, so every named point sits in the module. A point
+placed in a generate loop is merged over its instances into one count, so
+each point covers every port at once.
+
+An event of the model counts when the model predicts it, and the scoreboard
+then checks the outputs of the switch against that prediction. A point
+counts the cycles in which its event happened at least once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hit when
+   * - ``relaxed_cpl_passes_posted``
+     - A completion with Relaxed Ordering leaves ahead of an earlier posted
+       TLP of its path.
+   * - ``id_based_passes_posted``
+     - A request or completion with ID-Based Ordering leaves ahead of an
+       earlier posted TLP of another ID.
+   * - ``config_write_cpl_passes_posted``
+     - A completion of a local configuration write leaves on port 0 ahead of
+       a message or MSI write that the switch built at least 256 cycles
+       before the write arrived.
+   * - ``posted_passes_stalled_np``
+     - A posted TLP leaves ahead of an earlier request while the partner has
+       no non-posted credit for that request.
+   * - ``posted_passes_np``, ``posted_passes_cpl``
+     - A posted TLP leaves ahead of an earlier request or completion.
+   * - ``np_and_cpl_reordered``
+     - A request and a completion of one path leave out of arrival order.
+   * - ``contain_surprise_down``, ``contain_poisoned_write``,
+       ``contain_overflow``, ``contain_malformed``, ``contain_stall``
+     - The trigger contains an open downstream port.
+   * - ``two_triggers_one_cycle``
+     - A second enabled trigger falls in the containing cycle, or a read of
+       QPS_CTN_STS returns more than one TRIGGER bit.
+   * - ``trigger_mid_drain``
+     - An enabled trigger falls on a contained port within 256 cycles after
+       the containing cycle.
+   * - ``link_down_write_to_drive``
+     - A drive's link goes down while the switch is sending it a 512-byte
+       memory write.
+   * - ``link_down_write_from_drive``
+     - A drive's link goes down while it is sending a 512-byte memory write
+       and another port is already sending that write on.
+   * - ``rx_wrap_<class>_header``, ``rx_wrap_<class>_data``
+     - The counter of credits received by the switch wraps, for each class
+       (posted, np, cpl) and for headers and data (12 points).
+   * - ``tx_wrap_<class>_header``, ``tx_wrap_<class>_data``
+     - The counter of partner credits consumed by the switch wraps, for each
+       class and for headers and data (12 points).
+   * - ``infinite_cpl_credits``
+     - The switch starts a completion toward a partner that advertised
+       infinite completion credits.
+   * - ``bus_moved_under_traffic``
+     - A write that changes a bridge's bus numbers takes effect while a TLP
+       other than a configuration request is still expected.
+   * - ``window_moved_under_traffic``
+     - The same for a memory or prefetchable window.
+   * - ``peer_cpl_to_contained``
+     - A completion from one drive is routed toward another drive whose port
+       is contained.
+   * - ``answer_ur``, ``answer_ca``
+     - The switch answers a request with a UR or CA completion.
+   * - ``type1_converted``
+     - A Type 1 configuration request leaves as Type 0.
+   * - ``message_err_cor``, ``message_err_nonfatal``, ``message_err_fatal``
+     - A bridge of the switch sends that error message upstream.
+   * - ``error_message_forwarded``
+     - An error message from a drive leaves on port 0.
+   * - ``message_assert_intx``, ``message_deassert_intx``
+     - The switch sends Assert_INTx or Deassert_INTx upstream.
+   * - ``msi_write``
+     - A downstream bridge sends an MSI write upstream.
+   * - ``hot_reset``, ``hot_reset_mid_traffic``
+     - The upstream link goes down, and the same while a TLP other than a
+       configuration request is still expected.
+   * - ``rst_n_mid_traffic``
+     - rst_n is asserted while such a TLP is expected or a port model is
+       sending one.
+   * - ``secondary_bus_reset``, ``link_disable``
+     - A write that sets Secondary Bus Reset or Link Disable takes effect.
+   * - ``sop_first_cycle_up``
+     - A port model starts a TLP in the cycle its link comes up.
+   * - ``rx_nullified``, ``rx_truncated``
+     - The switch receives a nullified TLP, or one that the gap limit ends.
+   * - ``malformed_type``, ``malformed_length``, ``malformed_max_payload``,
+       ``malformed_4kb_crossing``
+     - A TLP is malformed, and the first rule it breaks is a reserved type,
+       a Length field that disagrees with the frame, a payload above
+       Max_Payload_Size or a 4 KB crossing.
+   * - ``poisoned_forwarded``
+     - A poisoned TLP is forwarded.
+   * - ``overflow_upstream``
+     - A TLP overflows the receive credits of port 0.
+   * - ``tx_nullified_upstream``, ``tx_nullified_downstream``
+     - Port signals: a nullified eop beat is accepted on port 0, or on a
+       downstream port.
+   * - ``hot_reset_asserted``, ``link_disable_asserted``
+     - Port signals: dn_hot_reset or dn_link_disable rises on a downstream
+       port after the upstream link has been up since rst_n.
+
+Results
+~~~~~~~
+
+One ``make coverage`` with ``JOBS=2`` built both tops and ran every test
+of ``dv/tests.txt``. Its run pool was ended from outside by a SIGTERM after
+72 of the 109 runs, so the other 37 were run with the same command and
+binaries, and the figures below were reported from all 109 coverage files
+with ``COVERAGE_DAT=build/coverage/dat make coverage``. Every one of the 109
+runs passed. No line range is excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Result
+     - Make target
+   * - RTL lines hit
+     - 90%
+     - 95.4% (2,927 of 3,067)
+     - ``make coverage``
+   * - RTL branches hit
+     - 90%
+     - 92.1% (3,831 of 4,158)
+     - ``make coverage``
+   * - Cover points hit
+     - every point
+     - 57 of 60
+     - ``make coverage``
+
+The target is therefore missed, and ``make coverage`` fails. Three points are
+hit by no test:
+
+* ``message_err_cor`` and ``message_err_fatal``, because no test enables
+  correctable or fatal error reporting in Device Control or SERR# Enable.
+  Only ``config_write_passes_posted`` enables reporting, and it builds
+  ERR_NONFATAL.
+* ``error_message_forwarded``, because no test sets SERR# Enable in a
+  downstream bridge's Bridge Control. The error messages that ``unsupported``
+  sends from the drives are dropped with an ERROR_MSG record.
+
+``link_down_write_from_drive`` is hit only by ``truncated_tlp``. In
+``link_down_cut_through`` the drive's link goes down after 8 of 17 beats
+(storage build), before port 0 has started the write, so that test does not
+reach cut-through in the drive-to-host direction. Per unit, the configuration
+unit (79.8% of lines, 72.5% of branches) and the routing unit (61.7% of
+branches) are below 90%, although the totals meet it.
