@@ -397,11 +397,11 @@ passes, the reference model's triggers, routing decisions and register
 writes, and the port models' credit counters and link changes. The classes
 raise a counter in the class ``qps_cover``, and the module turns each change
 of a counter into a one-cycle pulse that its cover property counts. The last
-four points watch the ports of the switch directly. Verilator also counts an
-immediate ``cover`` inside a class function, but only under the label
-``cover`` with no name, so every named point sits in the module. A point
-placed in a generate loop is merged over its instances into one count, so
-each point covers every port at once.
+four points watch the ports of the switch directly. Verilator 5.052 also
+counts an unlabelled immediate ``cover`` inside a class function, but names
+it only ``cover`` and the class, so every point sits in the module with its
+own label. Verilator merges a point inside a generate loop over its instances
+into one count, so the port points are written as reductions over all ports.
 
 An event of the model counts when the model predicts it, and the scoreboard
 then checks the outputs of the switch against that prediction. A point
