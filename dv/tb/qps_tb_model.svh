@@ -1433,8 +1433,8 @@ class qps_model extends qps_commit_hook;
   function void apply_write(qps_cfg_write write);
     int bridge = write.bridge;
     bit release_port = 1'b0;
-    qps_cover::register_write(this, write);
     captured_bus[bridge] = write.bus;
+    qps_cover::register_write(this, write);
     if (write.offset == REG_CTN_STS && write.be[0] && write.data[0] && contained[bridge])
       release_port = 1'b1;
     if (write.offset == REG_CTN_STS) releasing[bridge] = 1'b0;
