@@ -250,11 +250,11 @@ files compiled at `-Os`.
 | Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 61 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds) | `make test` |
 | Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues), in the two-core `bash .ci/run` above | `make mutants` |
 | Formal proofs of the order queue (FIFOs of 2) and one buffer bank (8 rows) | every property proved or bounded as documented | 4 proofs complete, the order queue with all three classes bounded at 8 cycles, in 38 s | `make formal` |
-| Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 262.6 ps, accelerator build 326.2 ps, 0 endpoints failing in either; measured on commit a2b3528, before the allocator's bank step changed from one to three banks a cycle | `make synth` |
-| Slack of the loops named by the design review | at least 0 | scheduler 505.2 ps, bank allocation 364.9 ps, free bitmap 281.2 ps (storage); 455.7, 455.5 and 350.1 ps (accelerator); measured on commit a2b3528, before the allocator's bank step changed from one to three banks a cycle | `make synth` |
-| Cells and macros after synthesis | none given | storage 852,336 cells, 166,204 um2, 60 macros; accelerator 586,897 cells, 129,431 um2, 50 macros; measured on commit a2b3528, before the allocator's bank step changed from one to three banks a cycle | `make synth` |
-| Flip-flop bits outside the macros | none given | storage 120,712, accelerator 81,337; measured on commit a2b3528, before the allocator's bank step changed from one to three banks a cycle | `make synth` |
-| Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains; measured on commit a2b3528, before the allocator's bank step changed from one to three banks a cycle | `make synth` |
+| Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 293.6 ps, accelerator build 280.1 ps, 0 endpoints failing in either, measured on commit 908eb1d | `make synth` |
+| Slack of the loops named by the design review | at least 0 | scheduler 423.8 ps, bank allocation 359.3 ps, free bitmap 311.6 ps (storage); 399.6, 436.9 and 373.4 ps (accelerator), commit 908eb1d | `make synth` |
+| Cells and macros after synthesis | none given | storage 850,479 cells, 166,150 um2, 60 macros; accelerator 588,270 cells, 129,491 um2, 50 macros, commit 908eb1d | `make synth` |
+| Flip-flop bits outside the macros | none given | storage 120,712, accelerator 81,337, commit 908eb1d | `make synth` |
+| Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains, commit 908eb1d | `make synth` |
 | Line and branch coverage of the top-level tests of both builds, no exclusions | 90 percent of lines and of branches, and the test plan's cover points | 95.1 percent of lines (2,820 of 2,966), 91.3 percent of branches (3,613 of 3,956), no cover points | `make coverage` |
 | `bash .ci/run`, 2 cores, empty compiler cache, commit dee2427 | 30 minutes for the whole run, 10 for lint, test and elab | 2,822 s for the whole run, 1,539 s for lint, elab and test | `bash .ci/run` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
@@ -278,7 +278,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | `make coverage` | target missed, not in CI | The testbench and RTL contain no SystemVerilog cover points, so the cover-point part of the target is missed and `make coverage` ends with a failure, although lines and branches are above 90 percent (see measured results). The figures count the 16 known failing runs, which end at their failed check and still write their coverage. From an empty compiler cache each of the two coverage builds took 440 to 520 CPU seconds, and the runs took 1,112 CPU seconds (17 minutes with two jobs on a loaded machine). The target is not in CI. |
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
-| Timing closure | check not complete | `make synth` meets 575 MHz at the slow corner in both builds, but after synthesis only. Placement, clock tree synthesis and routing are not part of the flow and have not been run. The worst hold slack before clock tree synthesis is -2.0 ps (storage) and -1.9 ps (accelerator). The synthesis ran on the RTL before the allocator bank step changed from one to three banks a cycle, a change of one constant in the bank pointer update, which has not been synthesized. |
+| Timing closure | check not complete | `make synth` meets 575 MHz at the slow corner in both builds, but after synthesis only. Placement, clock tree synthesis and routing are not part of the flow and have not been run. The worst hold slack before clock tree synthesis is -1.9 ps in both builds. |
 | CI time on eight cores | target missed | On eight cores `bash .ci/run` of commit 37124fc took 2,089 s for the whole run (15,276 s of CPU) and 685 s for lint, elab and test (test 634 s, planted faults 1,371 s), against 30 and 10 minutes. An earlier run of ece7c19, with a synthesis sharing the machine, took 1,839 s and 734 s but did not run two planted-fault rows. The egress unit testbench build (657 s of wall time) is the longest step of the test phase, and its six planted-fault rows cost about 6,000 s of CPU, because its test sequence compiles into four C++ files of 17 to 25 MB. Splitting that sequence into tasks that Verilator does not inline into one coroutine would cut both. |
 | CI time on two cores | target missed | On two cores `bash .ci/run` took 2,822 s for the whole run and 1,539 s for lint, elab and test, against 30 and 10 minutes. It used 5,433 CPU seconds. The largest costs are the 30 mutant builds (2,168 s, of which the 7 ingress rows took 1,482 s because each repeats a Verilator translation of the ingress testbench of 107 to 197 s) and the unit testbench builds of ingress (500 s) and egress (486 s). |
 | Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The egress unit testbench showed this on seed 31, where its sources refilled every header-store entry they got back while the storage upstream port was closed, and the port had not drained 5,000 cycles after the close. Its sources now stop 1,000 cycles after a close, and a full close window checks the containment bound for the requests queued at the close instead. The interface specification (Containment) states this rule, so the RTL meets it, and a bound on the wait would need a change to the specification. The top-level model accepts both outcomes for a TLP toward a port near its link-up, in a window it derives from the TLP's sop and the TLPs it saw routed toward the closed port (see the verification document). The window rests on a routing time of at most 32 cycles after the sop, which the specification does not state, and a broadcast near a link-up is not given both outcomes, because the random tests send none. |
