@@ -98,6 +98,8 @@ had been recorded at the grant, and then ``lines`` is valid. Otherwise the
 reader uses the live context, which it must have watched since the grant
 cycle. Readers are the egresses (numbered by port) and the generator
 (number N+1). Each store has one read port, shared by a round-robin arbiter.
+The store's own disposal read takes the port ahead of every reader in the
+cycle it asks, which it does in at most one cycle of four.
 The store keeps nothing of an ungranted request, so a reader can replace it
 with another before the grant (the upstream egress does so for INTx
 consumption).
@@ -254,12 +256,46 @@ credits until its disposal. A nullified TLP of up to five beats without
 gaps is therefore never stored.
 
 A longer nullified TLP holds its entry only until the store has read the
-entry's line list. The slow disposal has two stages. The fetch stage picks the
-lowest ready entry, reads it through the read arbiter, captures the line list
-and frees the entry, and the drain stage frees the remaining lines at one per
-cycle and then returns the credits. The fetch of the next entry overlaps the
-line frees of the last one, so a run of nullified TLPs is disposed of as fast
-as it arrives while no reader contends for the read port.
+entry's line list. The slow disposal has two stages. The fetch stage picks a
+ready entry, reads it, captures the line list and frees the entry, and the
+drain stage frees the remaining lines at one per cycle and then returns the
+credits. The fetch takes an uncounted entry (one with a nullified tail) ahead
+of the counted ones, and otherwise the lowest ready entry. Its read wins the
+read port in the cycle it asks, so every fetch takes exactly four cycles:
+the pick, the read and the two cycles of read latency, with the capture in
+the last. The fetch of the next entry overlaps the line frees of the last
+one.
+
+Spare entries
+~~~~~~~~~~~~~
+
+Each class has two entries beyond its header credits. A TLP within credits
+gets an entry at its sop in stage 5 as long as the uncounted entries held are
+at most two, plus one for each counted TLP in the fetch and drain stages,
+because such a TLP has given back its entry but not yet its credit.
+
+The worst case is a partner that holds every header credit of the class but
+one, sends nullified TLPs of six beats back to back, and then a TLP on its
+last credit. At that sop the third nullified TLP back ended 13 cycles
+earlier, so the store must capture its entry within 12 cycles of its eop in
+stage 5. The tail becomes final 4 or 5 cycles after the eop, when the last
+line write has been reported. A taken-back entry is captured 5 cycles after
+that (the take-back answer, the pick, the read and two cycles of read
+latency), so 9 or 10 cycles after the eop. An entry that an egress has
+started is ready only when the egress has released it, which takes 3 to 6
+cycles more, and a fetch in progress can delay any pick by 3 cycles.
+
+The drain never holds back the fetch in such a run. An x8 TLP leaves at most
+one line per beat to free and an x4 TLP one line per two beats, so the drain
+has freed a TLP's lines before the next nullified TLP is ready. A counted
+entry delays an uncounted one by at most the fetch in progress, and a counted
+TLP that waits in the fetch or drain stage has freed its entry.
+
+The bound therefore holds for taken-back runs while no other fetch is in
+progress, but the other two cases can exceed the 12 cycles. These runs are in
+the top-level test ``nullify_spares`` with every posted credit but one held
+and reader traffic on the same store, and its runs pass (see the known
+issues of the README).
 
 Containment on a receive trigger
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -143,6 +143,8 @@ module qps_ingress_store
   logic [QPS_ENTRY_W-1:0] fast_entry;
   logic slow_pick;
   logic [QPS_ENTRY_W-1:0] slow_entry;
+  logic uncounted_pick;
+  logic [QPS_ENTRY_W-1:0] uncounted_entry;
 
   typedef enum logic [1:0] {
     SLOW_IDLE,
@@ -159,10 +161,12 @@ module qps_ingress_store
           && !(takeback_hold && 32'(takeback_entry) == e);
       fast_map[e] = freed[e] >= line_count[e] && !(abandoned[e] && good[e]);
     end
-    fast_pick  = 1'b0;
+    fast_pick = 1'b0;
     fast_entry = '0;
-    slow_pick  = 1'b0;
+    slow_pick = 1'b0;
     slow_entry = '0;
+    uncounted_pick = 1'b0;
+    uncounted_entry = '0;
     for (int e = NENT - 1; e >= 0; e--) begin
       if (ready_map[e] && fast_map[e]) begin
         fast_pick  = 1'b1;
@@ -171,20 +175,32 @@ module qps_ingress_store
       if (ready_map[e] && !fast_map[e] && slow_state == SLOW_IDLE && fetch_room) begin
         slow_pick  = 1'b1;
         slow_entry = QPS_ENTRY_W'(e);
+        if (!counted[e]) begin
+          uncounted_pick  = 1'b1;
+          uncounted_entry = QPS_ENTRY_W'(e);
+        end
       end
     end
+
+    // Take an entry without credits first, because it holds one of the spares
+    if (uncounted_pick) slow_entry = uncounted_entry;
   end
 
   // Read arbiter
+  // Give the disposer the port in the cycle it asks, so that reader load never stretches a
+  // disposal while nullified TLPs hold the spares. It asks in at most one cycle of four.
   logic [ARB_N-1:0] arb_request;
   logic [ARB_N-1:0] arb_grant;
   logic [QPS_ENTRY_W-1:0] slow_cur;
+  logic disposer_first;
+
+  assign disposer_first = slow_state == SLOW_READ;
 
   always_comb begin
     for (int unsigned i = 0; i < NSRC; i++) begin
-      arb_request[i] = hdr_rd_req[i].valid && 32'(hdr_rd_req[i].store) == PORT;
+      arb_request[i] = hdr_rd_req[i].valid && 32'(hdr_rd_req[i].store) == PORT && !disposer_first;
     end
-    arb_request[DISPOSER] = slow_state == SLOW_READ;
+    arb_request[DISPOSER] = disposer_first;
   end
 
   qps_rr_arb #(
@@ -569,6 +585,9 @@ module qps_ingress_store
   else $error("qps_ingress_store: entry disposed twice");
   assert property (@(posedge clk) disable iff (!rst_n) slow_capture |-> !fetched_full)
   else $error("qps_ingress_store: slow fetch captured over a held entry");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slow_state == SLOW_READ |-> arb_grant[DISPOSER])
+  else $error("qps_ingress_store: slow disposal waited for the read port");
 `endif
 
 endmodule
