@@ -88,7 +88,7 @@ fixes, and rows RF-1 to RF-8 from a review of the landed RTL and testbench.
      - Nullified TLPs started by egresses stalled on transmit ready held entries and lines beyond the credits, so later TLPs within credits were lost.
      - serious
      - An egress that finds its TLP bad ends it with a data-less nullified beat and releases it at once. Each ingress keeps 9 lines outside the reservations, and entries in use never exceed credits in use plus two.
-     - Top-level tests ``nullify_cut_through`` and ``nullify_stalled_window``
+     - Top-level tests ``nullify_cut_through``, ``nullify_stalled_window`` and ``nullify_spares``
    * - DR-15
      - Choosing a write bank, its lowest free line and the macro address in one cycle needed about 1.85 to 2.3 ns.
      - serious

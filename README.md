@@ -269,7 +269,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Item | Kind | Reason |
 |---|---|---|
 | Egress start after a bad release | not reproduced | On an earlier tree, seed 1 of the egress unit testbench of that time showed the storage upstream egress present the sop of TLP 919 as a new beat one cycle after it had released that TLP as bad. That run was not replayed, so its cause is not known. In the current fetch stage a TLP starts only while the registered tail state of its context is open or good and the context is not done. A bad release reads the same registered state and marks the context done, and the tail state of a context never leaves a final value, so a released context cannot start. The egress unit testbench checks every sop against the releases, and its head window turns the tails of short TLPs bad 0 to 8 cycles after the egress reads their header. Before the unwind and reset changes, seeds 1 to 60 of the egress unit testbench found no such start (seed 31 failed on the drain only). With them and the head window, seeds 1 to 21, 23, 25, 27, 29 and 31 found none either. Per egress and seed the window turned 159 to 476 tails bad after the header read, and 5 to 34 of those TLPs had already sent their sop and were ended with a nullified eop. |
-| Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until the store has read their line list. The store fetches the next entry to dispose of while it frees the lines of the last one, so it keeps up with a run of such TLPs as long as its header read port is not contended. The ingress unit testbench holds every posted header credit but one, sends 12 nullified posted writes of six or seven beats, and then sends a write on the last credit. On seeds 1 to 3, for all three ingress configurations, the class reaches all of its entries (header credits plus the two spares) at the peak, and the last write is stored and delivered. With the former slow disposal, which held an entry until its last line was freed, the same run on seeds 1 and 2 trips the ingress assertion that a class holds no more entries than its credits in use plus the spares, in the storage upstream ingress. The rate is not proved. Egress readers share the read port through a round-robin arbiter, and an x8 nullified TLP can hold as many lines as beats, so a run that meets heavy reader traffic could still fall behind and drop a TLP within credits as OVERFLOW (found by reasoning, not seen in a test). |
+| Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP of six beats or more holds an entry until the store has read its line list. The store's disposal read now wins the header read port in the cycle it asks, and the store disposes of entries with a nullified tail ahead of counted ones. Before that change, the top-level test `nullify_spares` lost the write on the last posted credit as OVERFLOW in the storage build, in its round of six-beat nullified writes from the upstream port with a broadcast message after each, and the ingress assertion that a class holds no more entries than its credits in use plus the spares stayed silent. With the change the test passes on seed 1 in both builds. The rate is still not proved. Behind a run of six-beat nullified TLPs every entry must be freed within 12 cycles of its eop in stage 5 (see the microarchitecture document, Spare entries). A taken-back entry is freed after 9 or 10 cycles, but an entry that an egress has started waits 3 to 6 cycles more for the release, and a fetch already in progress can add 3 cycles, so such a run could still drop a TLP within credits as OVERFLOW (found by reasoning, not seen in a test). The ingress unit testbench holds every posted header credit but one, sends 12 nullified posted writes of six or seven beats, and then sends a write on the last credit, and it passes on seeds 1 to 3. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
 | Log FIFO after a port closes | weakness | The switch writes the PORT_CLOSED records of a closing port in an order the specification leaves open, so the model stops comparing a log's FIFO registers once two different records may have landed in either order. The record counters are still compared. |
