@@ -294,8 +294,7 @@ TLP that waits in the fetch or drain stage has freed its entry.
 The bound therefore holds for taken-back runs while no other fetch is in
 progress, but the other two cases can exceed the 12 cycles. These runs are in
 the top-level test ``nullify_spares`` with every posted credit but one held
-and reader traffic on the same store, and its runs pass (see the known
-issues of the README).
+and reader traffic on the same store (see the known issues of the README).
 
 Containment on a receive trigger
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -86,14 +86,15 @@ class qps_test_nullify_spares extends qps_directed_test;
   endtask
 
   // Filler 0 sends nothing between the nullified writes, 1 a broadcast message from the upstream
-  // port (read by every downstream egress and held by the stalled one), 2 an unclaimed read
+  // port (read by every downstream egress and held by the stalled one), 2 an unclaimed read, and
+  // 3 nothing, while port 1 keeps the run's egress busy with single-beat peer writes
   task round(int source, int beats, int filler);
     int hold = holding_port(source);
     int credits = initial_header_credits(source, CLASS_P);
     int held_fillers = (filler == 1) ? RUN_LENGTH : 0;
     int delivered_before = env.dll[hold].tx.delivered_count;
     int nullified_before = env.dll[source].rx.nullified_count;
-    string names[3] = '{"no filler", "broadcasts", "unclaimed reads"};
+    string names[4] = '{"no filler", "broadcasts", "unclaimed reads", "peer writes"};
     rounds++;
     note($sformatf("round %0d: port %0d, %0d-beat nullified writes, %s", rounds, source, beats,
                    names[filler]));
@@ -104,6 +105,11 @@ class qps_test_nullify_spares extends qps_directed_test;
       void'(send(source, short_write(source, hold, i)));
     wait_all_sent(source);
     env.wait_cycles(50);
+
+    // Keep the run's egress delivering from another source
+    if (filler == 3)
+      for (int i = 0; i < 40; i++)
+        void'(send(1, short_write(1, run_target(source, i), 64 + i)));
 
     // Send the run back to back
     for (int i = 0; i < RUN_LENGTH; i++) begin
@@ -143,8 +149,9 @@ class qps_test_nullify_spares extends qps_directed_test;
     configure();
     for (int source = 0; source < 2; source++) begin
       foreach (beat_choices[b]) begin
-        for (int filler = 0; filler < 3; filler++) begin
+        for (int filler = 0; filler < 4; filler++) begin
           if (filler == 1 && source != 0) continue;
+          if (filler == 3 && (source != 0 || !PEER_TO_PEER)) continue;
           round(source, beat_choices[b], filler);
         end
       end
