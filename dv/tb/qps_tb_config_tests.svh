@@ -779,7 +779,36 @@ class qps_test_intx_aggregate extends qps_intx_test;
     for (int port = 1; port < NUM_PORTS; port++)
     for (int line = 0; line < 4; line++) if (port_wires[port][line]) intx(port, line, 1'b0);
     check(seen == 4'h0, $sformatf("upstream wires %04b after the deasserts", seen));
+    late_message();
     hot_reset();
+  endtask
+
+  // Link Disable clears the wires at the link-down it causes, so a message consumed after the
+  // write and before the link falls still asserts its wire
+  task late_message();
+    bit [3:0] previous = seen;
+    int asserts_before = asserts[1];
+    int deasserts_before = deasserts[1];
+    int waited = 0;
+    note("INTA of port 2 between its Link Disable write and the link-down");
+    env.dll[2].down_delay = 400;
+    write_bridge(2, REG_LINK_CONTROL, 32'h0000_0010, 4'h1);
+    check(env.dll[2].link_up, "the link of port 2 fell before the completion of its Link Disable write");
+    void'(send(2, intx_message(2, 0, 1'b1)));
+    while (asserts[1] == asserts_before && env.dll[2].link_up && waited < 2000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    check(asserts[1] == asserts_before + 1, "no Assert_INTB before the link of port 2 fell");
+    wait_link(2, 1'b0);
+    link_down_clears(2, "Link Disable after INTA", previous);
+    check(deasserts[1] == deasserts_before + 1, $sformatf(
+          "%0d Deassert_INTB messages at the link-down of port 2, expected 1",
+          deasserts[1] - deasserts_before));
+    env.dll[2].down_delay = 0;
+    write_bridge(2, REG_LINK_CONTROL, 32'h0, 4'h1);
+    wait_link(2, 1'b1);
+    expect_wires(seen, "after the link of port 2 came back");
   endtask
 
   // A hot reset forgets the wires and their sent state without sending Deassert_INTx

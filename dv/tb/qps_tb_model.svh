@@ -435,7 +435,6 @@ class qps_model extends qps_commit_hook;
       interrupt_status[k] = active && !msi_on;
       if (active && !msi_on && !regs[k].get(REG_COMMAND, 10, 1)) wires[(k-1)%4] = 1'b1;
       if (msi_on && |(rising & enabled) && bus_master(k) && bus_master(0)) expect_msi(k);
-      if (wires_held_clear(k)) port_wires[k] = 4'h0;
       if (port_open(k)) for (int i = 0; i < 4; i++) if (port_wires[k][i]) wires[(i+k-1)%4] = 1'b1;
     end
     for (int w = 0; w < 4; w++)
@@ -453,12 +452,6 @@ class qps_model extends qps_commit_hook;
       regs[p] = saved[p];
       captured_bus[p] = saved_bus[p];
     end
-  endfunction
-
-  // Link Disable and Secondary Bus Reset clear the wires of a port from the write on
-  function bit wires_held_clear(int port);
-    return regs[port].get(REG_LINK_CONTROL, 4, 1) || regs[port].get(REG_BRIDGE_CONTROL, 22, 1) ||
-        regs[0].get(REG_BRIDGE_CONTROL, 22, 1);
   endfunction
 
   function void expect_msi(int port);
@@ -911,7 +904,7 @@ class qps_model extends qps_commit_hook;
         continue;
       end
       intx_queue.delete(i);
-      if (port_open(message.port) && !wires_held_clear(message.port)) begin
+      if (port_open(message.port)) begin
         port_wires[message.port][message.code[1:0]] = (message.code < MSG_DEASSERT_INTA);
         update_interrupts();
       end
