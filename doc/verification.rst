@@ -78,8 +78,8 @@ a receiver overflow, a surprise link-down, a poisoned write on an armed port,
 an egress stall, Secondary Bus Reset, Link Disable, a move of a port's bus
 numbers or memory window, rst_n and an upstream link-down. A contained port is
 released after the event. Bus numbers and windows are moved only once no
-delivery is owed, because the model accepts both values of a write in flight
-only when both forward the TLP. After the drain, both tests read every record
+delivery is owed, so the random tests do not reprogram under traffic (see
+``bus_reprogram`` below). After the drain, both tests read every record
 counter, QPS_LOG_CTL, QPS_LOG_FULL_DROPS and QPS_LOG_INFO of every bridge, and
 QPS_BUF_STATUS. A ``random_events`` run in which no beat moves for 100,000
 cycles while deliveries are owed fails at once.
@@ -114,6 +114,34 @@ specification leaves open.
   that was later). A TLP whose sop comes before the end of that window may get
   either outcome, and each one adds 2 cycles to the window. A drop in either
   case is given a record time that reaches 264 cycles past the window.
+* Configuration write in flight. A TLP whose sop is at or after the sop of a
+  configuration write and before the eop of that write's completion may be
+  handled with the registers before or after the write, and writes take
+  effect one at a time in their order. For memory requests and completions,
+  the model routes the TLP, source validation included, under every register
+  state that can apply, and accepts each distinct outcome: forwarded to a
+  port, answered with UR or CA, or dropped with its record. The error kind,
+  the status bits and the record of an outcome count only for the outcome
+  that occurs. Until it is known, the model does not compare QPS_ERR_STS, the
+  Device Status bits, Signaled Target Abort or Signaled System Error of the
+  ingress bridge. A drop is known only when no delivery has come by the end
+  of the test, and its record is placed in the log with a time window from 4
+  cycles before to 32 cycles after the TLP's eop.
+
+Configuration under traffic
+---------------------------
+
+``bus_reprogram`` sends single-dword reads toward a window of port 2 and
+completions toward the bus range of port 2 from the upstream port, one every
+2 to 6 cycles while at most 4 wait in the port model, and rewrites the bridges
+meanwhile. Bridge 1 first takes the window
+and then the bus range of bridge 2 and gives them back, so the traffic moves
+between ports. Bridge 2 then closes its window (base above limit), so the
+reads are answered with UR, and moves its bus range above every other range,
+so the completions are dropped as UNEXPECTED_CPL, and each is restored. Apart
+from the model, the test checks each TLP against the write interval its sop
+fell in. It fails unless some TLPs fell between a write and its completion,
+and unless the traffic reached port 1, UR answers and drops.
 
 Containment tests
 -----------------

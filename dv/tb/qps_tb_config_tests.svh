@@ -161,17 +161,23 @@ class qps_test_register_reset extends qps_directed_test;
   endtask
 endclass
 
-// Bus numbers and a memory window reprogrammed while TLPs keep arriving at the upstream port
+// Bus numbers and memory windows reprogrammed while TLPs keep arriving at the upstream port.
+// The moves take the traffic from one port to another, and from a port to nowhere and back.
 class qps_test_bus_reprogram extends qps_directed_test;
   localparam int READ = 0;
   localparam int COMPLETION = 1;
 
-  // One configuration write and the cycles that bound its uncertain interval
+  // Where a TLP ends: a downstream port, answered with UR, or dropped
+  localparam int ANSWERED = 0;
+  localparam int DROPPED = -1;
+
+  // One configuration write, the cycles that bound its uncertain interval, and where the reads
+  // and completions of the traffic go once it has taken effect
   typedef struct {
     longint header_cycle;
     longint done_cycle;
-    bit window_after;
-    bit bus_after;
+    int read_to;
+    int completion_to;
   } change_t;
 
   change_t changes[$];
@@ -203,6 +209,14 @@ class qps_test_bus_reprogram extends qps_directed_test;
     super.on_delivered(port, tlp);
     if (port == 0 && tlp.is_cpl() && tlp.requester_id == local_requester && tlp.tag == write_tag)
       write_done = qps_report::cycle;
+
+    // Note a read answered with UR
+    if (port == 0 && tlp.is_cpl() && tlp.status == CPL_UR && tlp.requester_id[15:8] == 8'h00)
+      key = read_key(tlp);
+    if (port == 0 && key >= 0 && items.exists(key)) begin
+      if (arrived.exists(key)) duplicates++;
+      arrived[key] = ANSWERED;
+    end
     if (port == 0) return;
     if (tlp.is_mem_read() && tlp.requester_id[15:8] == 8'h00) key = read_key(tlp);
     if (tlp.is_cpl() && tlp.requester_id[15:8] == 8'(qps_address_map::secondary_bus(2)))
@@ -233,12 +247,16 @@ class qps_test_bus_reprogram extends qps_directed_test;
       items[key] = send(0, tlp);
       next_key++;
       env.wait_cycles($urandom_range(6, 2));
+
+      // Keep the backlog at the upstream port short, so that the writes are not queued behind it
+      while (env.dll[0].rx.pending.size() > 4 && !stop) env.wait_cycles(1);
     end
     running = 1'b0;
   endtask
 
-  task reprogram(int offset, bit [31:0] data, bit window_after, bit bus_after, string what);
-    qps_tlp tlp = local_cfg(1'b1, 1'b1, downstream_bridge(1), offset, 4'hf, data);
+  task reprogram(int bridge, int offset, bit [31:0] data, int read_to, int completion_to,
+                 string what);
+    qps_tlp tlp = local_cfg(1'b1, 1'b1, downstream_bridge(bridge), offset, 4'hf, data);
     qps_rx_item item;
     change_t change;
     int waited = 0;
@@ -252,16 +270,21 @@ class qps_test_bus_reprogram extends qps_directed_test;
     check(write_done >= 0, $sformatf("no completion for the write of %s", what));
     change.header_cycle = item.start_cycle;
     change.done_cycle = write_done;
-    change.window_after = window_after;
-    change.bus_after = bus_after;
+    change.read_to = read_to;
+    change.completion_to = completion_to;
     changes.push_back(change);
     note($sformatf("%s: write header at %0d, completion at %0d", what, change.header_cycle,
                    change.done_cycle));
   endtask
 
-  function int port_for(int kind, bit window_moved, bit bus_moved);
-    if (kind == READ) return window_moved ? 1 : 2;
-    return bus_moved ? 1 : 2;
+  function int port_for(int kind, int read_to, int completion_to);
+    return (kind == READ) ? read_to : completion_to;
+  endfunction
+
+  function string where(int to);
+    if (to == ANSWERED) return "answered";
+    if (to == DROPPED) return "dropped";
+    return $sformatf("port %0d", to);
   endfunction
 
   function bit allows(int allowed[$], int port);
@@ -275,37 +298,39 @@ class qps_test_bus_reprogram extends qps_directed_test;
     int between = 0;
     int behind = 0;
     int moved_after = 0;
+    int outcomes[int];
+    int between_outcomes[int];
     foreach (items[key]) begin
       longint start = items[key].start_cycle;
-      bit window_moved = 1'b0;
-      bit bus_moved = 1'b0;
+      int read_to = 2;
+      int completion_to = 2;
       int allowed[$];
+      int seen_at;
       bit uncertain = 1'b0;
       foreach (changes[i]) begin
+        if (changes[i].done_cycle < 0) continue;
         if (start > changes[i].done_cycle) begin
-          window_moved = changes[i].window_after;
-          bus_moved = changes[i].bus_after;
+          read_to = changes[i].read_to;
+          completion_to = changes[i].completion_to;
         end else if (start >= changes[i].header_cycle) begin
           uncertain = 1'b1;
-          allowed.push_back(port_for(kinds[key], changes[i].window_after, changes[i].bus_after));
+          allowed.push_back(port_for(kinds[key], changes[i].read_to, changes[i].completion_to));
         end
       end
-      allowed.push_back(port_for(kinds[key], window_moved, bus_moved));
+      allowed.push_back(port_for(kinds[key], read_to, completion_to));
       if (uncertain) between++;
       else if (start < changes[0].header_cycle) ahead++;
       else behind++;
-      if (!uncertain && allowed[0] == 1) moved_after++;
-      if (!arrived.exists(key)) begin
-        check(1'b0, $sformatf("TLP %0h sent at %0d never arrived", key, start));
-        continue;
+      if (!uncertain && allowed[0] != 2) moved_after++;
+      seen_at = arrived.exists(key) ? arrived[key] : DROPPED;
+      if (!outcomes.exists(seen_at)) outcomes[seen_at] = 0;
+      outcomes[seen_at]++;
+      if (uncertain) begin
+        if (!between_outcomes.exists(seen_at)) between_outcomes[seen_at] = 0;
+        between_outcomes[seen_at]++;
       end
-      check(allows(allowed, arrived[key]), $sformatf(
-            "TLP %0h with its header at %0d arrived at port %0d, allowed %p",
-            key,
-            start,
-            arrived[key],
-            allowed
-            ));
+      check(allows(allowed, seen_at), $sformatf("TLP %0h with its header at %0d was %s, allowed %p",
+                                                key, start, where(seen_at), allowed));
     end
     note($sformatf(
          "%0d TLPs before the first write, %0d between a write and its completion, %0d after",
@@ -313,8 +338,13 @@ class qps_test_bus_reprogram extends qps_directed_test;
          between,
          behind
          ));
+    foreach (outcomes[to])
+      note($sformatf("%0d TLPs %s, %0d of them between a write and its completion", outcomes[to],
+                     where(to), between_outcomes.exists(to) ? between_outcomes[to] : 0));
     check(between > 0, "no TLP arrived between a write and its completion");
     check(moved_after > 0, "no TLP was routed by a moved window or bus range");
+    check(outcomes.exists(ANSWERED) && outcomes.exists(DROPPED) && outcomes.exists(1),
+          "the traffic did not reach port 1, UR answers and drops");
     check(duplicates == 0, $sformatf("%0d TLPs arrived twice", duplicates));
   endfunction
 
@@ -343,6 +373,22 @@ class qps_test_bus_reprogram extends qps_directed_test;
       8'(qps_address_map::secondary_bus(1)),
       8'(qps_address_map::internal_bus)
     };
+    bit [31:0] second_window = {
+      qps_address_map::memory_limit(2)[31:20],
+      4'h0,
+      qps_address_map::memory_base(2)[31:20],
+      4'h0
+    };
+    bit [31:0] second_buses = {
+      8'h0,
+      8'(qps_address_map::subordinate_bus(2)),
+      8'(qps_address_map::secondary_bus(2)),
+      8'(qps_address_map::internal_bus)
+    };
+
+    // A base above the limit closes the window, and a bus above every range claims nothing
+    bit [31:0] closed_window = 32'h0000_fff0;
+    bit [31:0] far_buses = {8'h0, 8'hf0, 8'hf0, 8'(qps_address_map::internal_bus)};
     configure();
     target = address_in(2, 1'b0, 64'h1000);
     next_key = 0;
@@ -352,14 +398,24 @@ class qps_test_bus_reprogram extends qps_directed_test;
     join_none
     env.wait_cycles(300);
 
-    // Bridge 1 takes over the window, then the bus range, of bridge 2
-    reprogram(REG_MEMORY, wide_window, 1'b1, 1'b0, "memory window of bridge 1 over port 2");
+    // Move the window, then the bus range, of bridge 2 to bridge 1
+    reprogram(1, REG_MEMORY, wide_window, 1, 2, "memory window of bridge 1 over port 2");
     env.wait_cycles(300);
-    reprogram(REG_MEMORY, own_window, 1'b0, 1'b0, "memory window of bridge 1 restored");
+    reprogram(1, REG_MEMORY, own_window, 2, 2, "memory window of bridge 1 restored");
     env.wait_cycles(300);
-    reprogram(REG_BUS, wide_buses, 1'b0, 1'b1, "subordinate bus of bridge 1 over port 2");
+    reprogram(1, REG_BUS, wide_buses, 2, 1, "subordinate bus of bridge 1 over port 2");
     env.wait_cycles(300);
-    reprogram(REG_BUS, own_buses, 1'b0, 1'b0, "bus numbers of bridge 1 restored");
+    reprogram(1, REG_BUS, own_buses, 2, 2, "bus numbers of bridge 1 restored");
+    env.wait_cycles(300);
+
+    // Take the window, then the bus range, away from bridge 2 and give them back
+    reprogram(2, REG_MEMORY, closed_window, ANSWERED, 2, "memory window of bridge 2 closed");
+    env.wait_cycles(300);
+    reprogram(2, REG_MEMORY, second_window, 2, 2, "memory window of bridge 2 restored");
+    env.wait_cycles(300);
+    reprogram(2, REG_BUS, far_buses, 2, DROPPED, "bus numbers of bridge 2 moved away");
+    env.wait_cycles(300);
+    reprogram(2, REG_BUS, second_buses, 2, 2, "bus numbers of bridge 2 restored");
     env.wait_cycles(300);
 
     stop = 1'b1;

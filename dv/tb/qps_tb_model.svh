@@ -127,6 +127,13 @@ class qps_cfg_write;
   bit [31:0] data;
   bit [3:0] be;
   int bus;
+  longint header_cycle;
+endclass
+
+// Registers of every bridge as they were before a configuration write took effect
+class qps_reg_snapshot;
+  longint done_cycle;
+  qps_bridge_regs regs[NUM_PORTS];
 endclass
 
 class qps_model extends qps_commit_hook;
@@ -135,6 +142,15 @@ class qps_model extends qps_commit_hook;
   qps_bridge_regs regs[NUM_PORTS];
   int captured_bus[NUM_PORTS];
   qps_cfg_write writes[longint];
+
+  // Register states before the latest writes, and the error side effects of outcomes that a
+  // write in flight leaves open, applied when the outcome is met
+  localparam int SNAPSHOT_CYCLES = 4096;
+  qps_reg_snapshot snapshots[$];
+  int open_kind[longint][int];
+  bit open_abort[longint][int];
+  int open_bridge[longint];
+  int open_errors[NUM_PORTS];
 
   // Port state as seen from outside
   bit link_up[NUM_PORTS];
@@ -365,6 +381,7 @@ class qps_model extends qps_commit_hook;
     upstream_wires = 4'h0;
     intx_queue.delete();
     writes.delete();
+    forget_open_outcomes();
     discard_cycle = 0;
     upstream_down_cycle = -100;
     record_earliest = -1;
@@ -394,6 +411,15 @@ class qps_model extends qps_commit_hook;
     upstream_wires = 4'h0;
     intx_queue.delete();
     writes.delete();
+    forget_open_outcomes();
+  endfunction
+
+  function void forget_open_outcomes();
+    snapshots.delete();
+    open_kind.delete();
+    open_abort.delete();
+    open_bridge.delete();
+    open_errors = '{default: 0};
   endfunction
 
   // Bridge events: Data Link Layer State Changed and containment
@@ -581,7 +607,7 @@ class qps_model extends qps_commit_hook;
   endfunction
 
   // Error kind of a bridge becomes set, with its Device Status bits and message
-  function void set_error(int port, int kind);
+  function void set_error(int port, int kind, bit quiet = 1'b0);
     bit was_set = regs[port].get(REG_ERR_STS, kind, 1);
     int severity = regs[port].get(REG_ERR_SEV, 2 * kind, 2);
     bit masked = regs[port].get(REG_ERR_MASK, kind, 1);
@@ -590,7 +616,7 @@ class qps_model extends qps_commit_hook;
     regs[port].set(REG_ERR_STS, kind, 1, 1);
     regs[port].set(REG_DEVICE_CONTROL, 16 + status_bit, 1, 1);
     if (kind == KIND_UNSUPPORTED) regs[port].set(REG_DEVICE_CONTROL, 19, 1, 1);
-    if (was_set || masked) return;
+    if (was_set || masked || quiet) return;
     case (status_bit)
       0: enabled = regs[port].get(REG_DEVICE_CONTROL, 0, 1);
       1: enabled = regs[port].get(REG_DEVICE_CONTROL, 1, 1) || serr_enable(port);
@@ -911,23 +937,143 @@ class qps_model extends qps_commit_hook;
     end
   endfunction
 
-  // A TLP between a configuration write and its completion may also see the new value
-  function void pending_write_outcome(qps_expect item, int port, qps_tlp tlp,
-                                      qps_route_result old_result);
-    qps_bridge_regs saved[NUM_PORTS];
-    qps_route_result other;
-    if (writes.size() == 0 || tlp.is_msg() || tlp.is_cfg()) return;
-    foreach (regs[p]) begin
-      saved[p] = regs[p];
-      regs[p]  = saved[p].copy();
+  // Register states a TLP may be routed with. A TLP whose header arrives after a write's
+  // header and no later than its completion's eop may see the register before or after that
+  // write, and writes take effect one at a time in their order.
+  function void candidate_states(qps_rx_item rx, ref qps_bridge_regs states[$][NUM_PORTS]);
+    qps_bridge_regs state[NUM_PORTS];
+    longint sop = (rx != null) ? rx.start_cycle : qps_report::cycle;
+    while (snapshots.size() > 0 && snapshots[0].done_cycle + SNAPSHOT_CYCLES < qps_report::cycle)
+      void'(snapshots.pop_front());
+    foreach (snapshots[i]) if (snapshots[i].done_cycle > sop) states.push_back(snapshots[i].regs);
+    state = regs;
+    states.push_back(state);
+    foreach (writes[seq]) begin
+      if (writes[seq].header_cycle > sop) break;
+      foreach (state[p]) state[p] = state[p].copy();
+      state[writes[seq].bridge].write(writes[seq].offset, writes[seq].data, writes[seq].be);
+      states.push_back(state);
     end
-    foreach (writes[seq]) regs[writes[seq].bridge].write(writes[seq].offset, writes[seq].data,
-                                                         writes[seq].be);
-    other = route(port, tlp);
-    foreach (regs[p]) regs[p] = saved[p];
-    if (other.kind == ROUTE_FORWARD && other.port != old_result.port &&
-        !port_closed_for(other.port))
-      item.add(forward_to(other.port, other.out));
+  endfunction
+
+  // Source validation, then routing, with the registers in force
+  function qps_route_result decide(int port, qps_tlp tlp);
+    if (port != 0 && regs[port].get(REG_ACC_CTL, 0, 1)) begin
+      int bus = tlp.is_cpl() ? tlp.completer_id[15:8] : tlp.requester_id[15:8];
+      if (!bus_in_range(port, bus)) begin
+        qps_route_result result = new();
+        result.out = tlp;
+        result.answer_bridge = port;
+        result.error_kind = KIND_ACCESS;
+        if (tlp.tlp_class() == CLASS_NP) begin
+          result.kind = ROUTE_CA;
+          return result;
+        end
+        return drop(result, REASON_ACCESS, KIND_ACCESS);
+      end
+    end
+    return route(port, tlp);
+  endfunction
+
+  function bit same_decision(qps_route_result a, qps_route_result b);
+    if (a.kind != b.kind) return 1'b0;
+    case (a.kind)
+      ROUTE_FORWARD: return a.port == b.port && a.out.to_bytes() == b.out.to_bytes();
+      ROUTE_UR: return a.answer_bridge == b.answer_bridge;
+      ROUTE_DROP: return a.reason == b.reason && a.error_kind == b.error_kind;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Every distinct decision over the candidate register states, the one in force first
+  function void decisions(int port, qps_tlp tlp, qps_rx_item rx, ref qps_route_result found[$]);
+    qps_bridge_regs states[$][NUM_PORTS];
+    qps_bridge_regs saved[NUM_PORTS];
+    found.push_back(decide(port, tlp));
+    if (tlp.is_msg() || tlp.is_cfg()) return;
+    candidate_states(rx, states);
+    if (states.size() < 2) return;
+    saved = regs;
+    foreach (states[i]) begin
+      qps_route_result result;
+      bit known = 1'b0;
+      regs = states[i];
+      result = decide(port, tlp);
+      foreach (found[j]) if (same_decision(found[j], result)) known = 1'b1;
+      if (!known) found.push_back(result);
+    end
+    regs = saved;
+  endfunction
+
+  // A TLP that a write in flight leaves with several outcomes gets each as an alternative. The
+  // error kind, status bits and record of an alternative count only when it is met, and the
+  // error status of the bridge is not compared until then.
+  function void open_outcome(qps_expect item, int port, qps_tlp tlp, qps_route_result found[$]);
+    bit forwards = 1'b0;
+    foreach (found[i]) if (found[i].kind == ROUTE_FORWARD) forwards = 1'b1;
+    item.barrier_free = 1'b0;
+    if (!forwards) begin
+      item.source  = SOURCE_SWITCH;
+      item.ordered = 1'b0;
+    end
+    open_bridge[item.seq] = port;
+    open_errors[port]++;
+    foreach (found[i]) begin
+      qps_route_result result = found[i];
+      int first_alt = item.alts.size();
+      int kind = -1;
+      bit abort = 1'b0;
+      case (result.kind)
+        ROUTE_FORWARD: begin
+          set_ido(item, port, result.out);
+          if (port_closed_for(result.port)) begin
+            add_closed_outcome(item, port, result.port, tlp);
+            note_closed_route(item, result.port, result.out);
+          end else begin
+            item.add(forward_to(result.port, result.out));
+            reopen_outcome(item, port, result.port, tlp);
+          end
+        end
+        ROUTE_UR, ROUTE_CA: begin
+          bit [2:0] status = (result.kind == ROUTE_UR) ? CPL_UR : CPL_CA;
+          int completer = (result.kind == ROUTE_UR) ? result.answer_bridge : port;
+          qps_tlp cpl = answer_for(tlp, status, bridge_id(completer));
+          if (tlp.ftype == TYPE_MEM_LOCKED) cpl.ftype = TYPE_CPL_LOCKED;
+          if (!forwards) item.set_order(cpl);
+          add_answer(item, port, cpl);
+          kind = (result.kind == ROUTE_UR) ? KIND_UNSUPPORTED : KIND_ACCESS;
+          abort = (result.kind == ROUTE_CA);
+        end
+        default: begin
+          qps_outcome drop = drop_at(port, result.reason, tlp);
+          drop.earliest = qps_report::cycle - 4;
+          drop.latest = qps_report::cycle + RECORD_LATENCY;
+          item.add(drop);
+          kind = result.error_kind;
+        end
+      endcase
+      for (int a = first_alt; a < item.alts.size(); a++) begin
+        open_kind[item.seq][a] = kind;
+        open_abort[item.seq][a] = abort;
+      end
+    end
+    qps_report::debug($sformatf("model: a configuration write in flight leaves %0d outcomes for %s",
+                                found.size(), tlp.sprint()));
+  endfunction
+
+  // Apply the error side effects of the alternative that was met
+  function void close_open_outcome(qps_expect item, int alternative);
+    int bridge;
+    if (!open_bridge.exists(item.seq)) return;
+    bridge = open_bridge[item.seq];
+    if (open_kind[item.seq].exists(alternative) && open_kind[item.seq][alternative] >= 0)
+      set_error(bridge, open_kind[item.seq][alternative], 1'b1);
+    if (open_abort[item.seq].exists(alternative) && open_abort[item.seq][alternative])
+      regs[bridge].set(REG_SECONDARY_STATUS, 27, 1, 1);
+    open_kind.delete(item.seq);
+    open_abort.delete(item.seq);
+    open_bridge.delete(item.seq);
+    if (open_errors[bridge] > 0) open_errors[bridge]--;
   endfunction
 
   function qps_route_result route_memory(int port, qps_tlp tlp, qps_route_result result);
@@ -1079,6 +1225,7 @@ class qps_model extends qps_commit_hook;
     int frame_dwords = frame.size() / 4;
     int reason;
     qps_route_result result;
+    qps_route_result found[$];
 
     // A TLP that meets the hot reset may be discarded, with or without its record
     if (rx.end_cycle >= upstream_down_cycle - 2 && rx.end_cycle <= upstream_down_cycle + 4) begin
@@ -1135,21 +1282,14 @@ class qps_model extends qps_commit_hook;
       end
     end
 
-    // Source validation on downstream ports
-    if (port != 0 && regs[port].get(REG_ACC_CTL, 0, 1)) begin
-      int bus = tlp.is_cpl() ? tlp.completer_id[15:8] : tlp.requester_id[15:8];
-      if (!bus_in_range(port, bus)) begin
-        set_error(port, KIND_ACCESS);
-        if (tlp.tlp_class() == CLASS_NP) begin
-          answer(item, port, tlp, CPL_CA, bridge_id(port));
-          regs[port].set(REG_SECONDARY_STATUS, 27, 1, 1);
-          finish(item, tlp, port);
-        end else finish_drop(item, port, REASON_ACCESS, -1, tlp);
-        return;
-      end
+    // Source validation and routing, with every outcome a write in flight allows
+    decisions(port, tlp, rx, found);
+    if (found.size() > 1) begin
+      open_outcome(item, port, tlp, found);
+      finish(item, tlp, port);
+      return;
     end
-
-    result = route(port, tlp);
+    result = found[0];
     case (result.kind)
       ROUTE_DROP: begin
         if (result.error_kind >= 0) set_error(port, result.error_kind);
@@ -1181,7 +1321,6 @@ class qps_model extends qps_commit_hook;
           item.add(forward_to(result.port, result.out));
           reopen_outcome(item, port, result.port, tlp);
         end
-        pending_write_outcome(item, port, tlp, result);
       end
     endcase
     finish(item, tlp, port);
@@ -1227,6 +1366,7 @@ class qps_model extends qps_commit_hook;
       write.data = {tlp.payload[3], tlp.payload[2], tlp.payload[1], tlp.payload[0]};
       write.be = tlp.first_be;
       write.bus = tlp.dest_id[15:8];
+      write.header_cycle = (item.rx != null) ? item.rx.start_cycle : qps_report::cycle;
       writes[item.seq] = write;
       if (offset == REG_CTN_STS && write.be[0] && write.data[0]) releasing[bridge] = 1'b1;
       update_interrupts();
@@ -1291,7 +1431,12 @@ class qps_model extends qps_commit_hook;
     if (offset >= REG_REASON_COUNT0 && offset < REG_REASON_COUNT0 + 4 * NUM_REASONS && !settled)
       known = 32'h0;
     if (offset == REG_BUF_STATUS && bridge == 0 && !idle()) known = 32'h0;
-    if (offset == REG_ERR_STS && !settled) known = 32'h0;
+    if (offset == REG_ERR_STS && (!settled || open_errors[bridge] > 0)) known = 32'h0;
+    if (open_errors[bridge] > 0) begin
+      if (offset == REG_DEVICE_CONTROL) known &= 32'hfff0_ffff;
+      if (offset == REG_SECONDARY_STATUS) known &= ~(32'h1 << 27);
+      if (offset == REG_COMMAND) known &= ~(32'h1 << 30);
+    end
     if (offset == REG_CTN_STS) known &= 32'hffff_fdff;
     if (offset == REG_CTN_STS && stall_unsure[bridge]) known &= 32'hffff_ffc1;
     if (offset == REG_ERR_STS && stall_unsure[bridge]) known &= ~(32'h1 << KIND_STALL);
@@ -1394,6 +1539,7 @@ class qps_model extends qps_commit_hook;
   virtual function void met(qps_expect item, int alternative);
     qps_cfg_write write;
     qps_outcome   outcome = item.alts[alternative];
+    close_open_outcome(item, alternative);
     if (outcome.kind == OUT_DROP) begin
       longint saved_earliest = record_earliest;
       longint saved_latest = record_latest;
@@ -1420,6 +1566,10 @@ class qps_model extends qps_commit_hook;
   function void apply_write(qps_cfg_write write);
     int bridge = write.bridge;
     bit release_port = 1'b0;
+    qps_reg_snapshot snapshot = new();
+    snapshot.done_cycle = qps_report::cycle;
+    foreach (regs[p]) snapshot.regs[p] = regs[p].copy();
+    snapshots.push_back(snapshot);
     captured_bus[bridge] = write.bus;
     if (write.offset == REG_CTN_STS && write.be[0] && write.data[0] && contained[bridge])
       release_port = 1'b1;
