@@ -156,11 +156,33 @@ later of the last accepted beat and the sop of the oldest waiting request to
 32 cycles after it, so its bounds are checked from the last cycle of the
 window.
 
+The transmit bound can only fail where the switch has something to send after
+closing. ``containment_figures`` and ``containment_two_ports`` keep 512-byte
+posted writes crossing the port at every trigger except the stall, which a
+beat would restart, and like ``link_down_cut_through`` they fail when the port
+accepted no beat from the trigger on. In the stall rounds of ``containment_figures`` and
+``trigger_mid_drain`` the drive returns its held non-posted credits in the
+cycle after the window, so the waiting reads could then cross a port that had
+not closed. In ``trigger_mid_drain`` with the tail cut by the link-down, the
+drive's link falls with link_disable and its credits are lost, so that round
+cannot show a late beat.
+
 ``two_triggers_one_cycle`` places a second trigger of port 1 at every cycle
 of that window. In each round two reads of the root complex reach the drive,
 two more wait for non-posted credits, and the stall timer runs out with a
-timeout of 200 cycles. The other trigger is placed so that it takes effect at
-one offset, from 4 cycles before the window to 4 cycles after it. A
+timeout of 200 cycles. Two 512-byte writes take the drive's two posted
+header credits before the reads, and two more wait behind the reads, because
+the drive holds back its posted and non-posted credit returns. The other
+trigger is placed so that it takes effect at one offset, from 4 cycles before
+the window to 4 cycles after it. In the rounds where it takes effect before
+the window, the posted credits come back 16 cycles before the switch sees the
+trigger, so the waiting writes are crossing the port at the trigger. In the
+other rounds every held credit comes back in the cycle after the first
+trigger that can have closed the port, because a beat before the stall would
+restart its timer. A switch that kept sending after closing could then cross
+the port after the bound. In the surprise sweep the credits returned after
+the trigger are lost with the link, so there only the rounds before the window
+carry traffic across the trigger. A
 malformed TLP takes effect 6 cycles after the switch sees its eop, so its eop
 is placed 6 cycles earlier. The
 first sweep uses the malformed eop of a write that started before the window,
@@ -179,6 +201,8 @@ from an open port. Each round must show the following:
   containment check of an open TLP. SURPRISE_DOWN when the surprise bit is set.
 * No CONTAINED record, both waiting reads answered exactly once within the
   bound, and any nullified ending of the write at port 0 by T + 16.
+* No transmit beat of port 1 after T + 16. Each sweep fails unless some round
+  had transmit beats of port 1 from T on.
 
 Across each sweep, ordered by offset, TRIGGER must go from the other trigger
 alone through both bits to the stall alone, and at least one offset must set

@@ -11,6 +11,8 @@ virtual class qps_contain_test extends qps_directed_test;
   longint valid_fall[NUM_PORTS];
   longint link_fall[NUM_PORTS];
   int starts_while_down[NUM_PORTS];
+  longint accept_cycles[NUM_PORTS][$];
+  bit log_accepts;
   int reads_forwarded[NUM_PORTS];
   bit link_seen[NUM_PORTS];
   bit watching;
@@ -67,6 +69,7 @@ virtual class qps_contain_test extends qps_directed_test;
         bit valid_now = vifs[p].cb.fc_valid === 1'b1;
         if (env.dll[p].tx.accepted_now) begin
           last_accept[p] = qps_report::cycle;
+          if (log_accepts) accept_cycles[p].push_back(qps_report::cycle);
           if (vifs[p].cb.tx_sop === 1'b1 && !link_seen[p]) starts_while_down[p]++;
           if (vifs[p].cb.tx_eop === 1'b1 && vifs[p].cb.tx_nullify === 1'b1)
             last_nullify[p] = qps_report::cycle;
@@ -189,6 +192,10 @@ virtual class qps_contain_test extends qps_directed_test;
     check(beat_delay <= 16, $sformatf(
           "%s: port %0d accepted a transmit beat %0d cycles after the trigger", label, port,
           beat_delay));
+    if (busy_from >= 0)
+      check(last_accept[port] >= seen, $sformatf(
+            "%s: port %0d sent nothing from the trigger on, so its 16-cycle bound was not exercised",
+            label, port));
     check(disable_rise[port] >= seen - 1 && disable_rise[port] <= seen + 16, $sformatf(
           "%s: link_disable of port %0d rose %0d cycles after the trigger", label, port,
           disable_rise[port] - seen));
@@ -300,6 +307,11 @@ class qps_test_containment_figures extends qps_contain_test;
         note($sformatf("stall trigger due between cycles %0d and %0d", earliest, latest));
         env.model.set_error(port, KIND_STALL);
         env.model.trigger(port, TRIGGER_STALL, latest);
+
+        // Return the held NP credits once the stall has closed the port, so that the waiting
+        // reads could cross it if the port did not close
+        while (qps_report::cycle <= latest) env.wait_cycles(1);
+        env.dll[port].tx.hold_class[CLASS_NP] = 1'b0;
         while (qps_report::cycle < latest + 20) env.wait_cycles(1);
       end
     endcase
@@ -374,6 +386,21 @@ class qps_test_containment_two_ports extends qps_contain_test;
     for (int p = 1; p < NUM_PORTS; p++) env.dll[p].tx.hold_class[CLASS_NP] = 1'b0;
   endtask
 
+  // Posted writes toward both ports, still crossing them when the triggers come. They alternate
+  // between the ports, so that an x8 port does not finish its share before the other starts.
+  task stream(int offset);
+    int waited = 0;
+    for (int i = 0; i < 8; i++)
+      for (int p = 1; p <= 2; p++)
+        void'(send(0, new_mem_write(address_in(p, 1'b0, offset + 512 * i), 512, root())));
+    while ((last_accept[1] < qps_report::cycle - 1 || last_accept[2] < qps_report::cycle - 1) &&
+           waited < 2000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    check(waited < 2000, "the writes toward ports 1 and 2 did not start");
+  endtask
+
   virtual task body();
     longint trigger_a;
     longint trigger_b;
@@ -388,6 +415,7 @@ class qps_test_containment_two_ports extends qps_contain_test;
     fill(1, 8, 8'h40);
     fill(2, 8, 8'h50);
     env.wait_cycles(40);
+    stream('h1_0000);
     bad = new_mem_write(qps_address_map::host_address(1), 64, device(1));
     bad.frame_extra = 1;
     poisoned = new_mem_write(qps_address_map::host_address(2), 68, device(2));
@@ -400,8 +428,8 @@ class qps_test_containment_two_ports extends qps_contain_test;
           "the two triggers fell in cycles %0d and %0d, not in one cycle", trigger_a, trigger_b));
     wait_answers(8'h40, 24);
     env.wait_cycles(300);
-    report_figures("same-cycle malformed TLP", 1, trigger_a, 8'h40, 8);
-    report_figures("same-cycle poisoned write", 2, trigger_b, 8'h50, 8);
+    report_figures("same-cycle malformed TLP", 1, trigger_a, 8'h40, 8, 1);
+    report_figures("same-cycle poisoned write", 2, trigger_b, 8'h50, 8, 1);
     read_expect(1, REG_CTN_STS, 32'h3f, 32'h11, "QPS_CTN_STS of port 1");
     read_expect(2, REG_CTN_STS, 32'h3f, 32'h05, "QPS_CTN_STS of port 2");
     unhold();
@@ -417,15 +445,22 @@ class qps_test_containment_two_ports extends qps_contain_test;
     fill(1, 10, 8'h60);
     fill(2, 6, 8'h70);
     env.wait_cycles(40);
+    stream('h2_0000);
     void'(send_malformed(1));
     wait_contained(1, trigger_a);
     while (qps_report::cycle < trigger_a + 12) env.wait_cycles(1);
+
+    // Take the link down just after a write starts at port 2, since the writes reach it with gaps
+    for (int waited = 0; waited < 400; waited++) begin
+      if (env.dll[2].tx.in_frame && qps_report::cycle - env.dll[2].tx.frame_sop_cycle < 3) break;
+      env.wait_cycles(1);
+    end
     env.dll[2].enable_link = 1'b0;
     wait_contained(2, trigger_b);
     wait_answers(8'h60, 24);
     env.wait_cycles(300);
-    report_figures("malformed TLP with a later trigger", 1, trigger_a, 8'h60, 10);
-    report_figures("surprise link-down during a drain", 2, trigger_b, 8'h70, 6);
+    report_figures("malformed TLP with a later trigger", 1, trigger_a, 8'h60, 10, 1);
+    report_figures("surprise link-down during a drain", 2, trigger_b, 8'h70, 6, 1);
     unhold();
     settle();
     release_port(1);
@@ -1628,6 +1663,15 @@ class qps_test_trigger_mid_drain extends qps_contain_test;
     env.model.set_error(port, KIND_STALL);
     env.model.trigger(port, TRIGGER_STALL, latest);
 
+    // Return the held NP credits once the stall has closed the port, so that the waiting reads
+    // could cross it if the port did not close
+    fork
+      begin
+        while (qps_report::cycle <= latest) env.wait_cycles(1);
+        env.dll[port].tx.hold_class[CLASS_NP] = 1'b0;
+      end
+    join_none
+
     // The drive's write starts before the earliest trigger cycle and would end after the latest
     while (qps_report::cycle < earliest - 14) env.wait_cycles(1);
     nullified_before = env.dll[0].tx.nullified_count;
@@ -1723,6 +1767,9 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
   localparam int MARGIN = 4;
   // A receive trigger takes effect this many cycles after its eop
   localparam int RECEIVE_TAKE = 6;
+  // Writes toward the drive, and how far ahead of the trigger their credits come back
+  localparam int WRITE_BYTES = 512;
+  localparam int FLOW_LEAD = 16;
   int port;
   int host_writes;
 
@@ -1730,16 +1777,24 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
   int offsets[$];
   bit [4:0] triggers[$];
 
+  // Rounds of the current sweep with transmit beats accepted after the trigger cycle
+  int flowing_rounds;
+
   function new();
     super.new("two_triggers_one_cycle");
     port = 1;
     cycle_limit = 4_000_000;
   endfunction
 
-  // The drive stops returning NP credits on request and leaves its reads unanswered
+  // The drive stops returning NP and posted credits on request and leaves its reads unanswered.
+  // Its posted credits cover two writes, and it returns credits after 20 cycles so that a held
+  // return is due well before the trigger.
   virtual function void prepare();
     env.dll[port].tx.init_h[CLASS_NP] = 2;
     env.dll[port].tx.init_d[CLASS_NP] = 2;
+    env.dll[port].tx.init_h[CLASS_P] = 2;
+    env.dll[port].tx.init_d[CLASS_P] = 2 * WRITE_BYTES / 16;
+    env.dll[port].tx.round_trip = 20;
     env.endpoint[port].auto_complete = 1'b0;
     env.dll[port].nullify_on_failure_percent = 0;
   endfunction
@@ -1763,6 +1818,7 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
   // sees it in cycle earliest + offset. Cycles are those of the switch's sampling edge.
   task round(int other, int offset, int first_tag);
     qps_rx_item reads[READS];
+    qps_rx_item waiting_write;
     qps_rx_item write;
     qps_tlp bad;
     int forwarded_before = reads_forwarded[port];
@@ -1777,6 +1833,11 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
     longint taken;
     longint bound;
     longint last_answer;
+    longint planned_seen;
+    longint planned_taken;
+    longint release_posted;
+    longint release_np;
+    int beats_after = 0;
     int owed;
     int answered;
     int malformed_before;
@@ -1790,7 +1851,8 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
     bit [4:0] stall_only = 5'(1 << TRIGGER_STALL);
     string label = $sformatf("%s at offset %0d", trigger_name(other), offset);
 
-    // Forget the answers of the tags this round reuses
+    // Forget the answers and beats of the tags this round reuses
+    accept_cycles[port].delete();
     for (int t = first_tag; t < first_tag + READS; t++) begin
       forwarded_cycle.delete(t);
       answer_cycle.delete(t);
@@ -1801,12 +1863,18 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
     reason_count(REASON_CONTAINED, contained_before);
     env.dll[port].down_delay = (other == TRIGGER_MALFORMED) ? 120 : 0;
 
-    // Start the stall timer with two reads at the drive and two waiting in the switch
+    // Start the stall timer with two reads at the drive and two waiting in the switch. Two
+    // writes take the drive's posted credits first, and two more wait behind the reads.
     env.dll[port].tx.hold_class[CLASS_NP] = 1'b1;
+    env.dll[port].tx.hold_class[CLASS_P] = 1'b1;
+    send_writes(port, 2, WRITE_BYTES, 0);
     for (int i = 0; i < READS; i++)
       reads[i] = send(0, new_mem_read(address_in(port, 1'b1, 64 * i), 64, root(),
                                       8'(first_tag + i)));
-    env.wait_sent(reads[READS-1]);
+    for (int i = 0; i < 2; i++)
+      waiting_write = send(0, new_mem_write(address_in(port, 1'b0, WRITE_BYTES * (2 + i)),
+                                            WRITE_BYTES, root()));
+    env.wait_sent(waiting_write);
     while (reads_forwarded[port] - forwarded_before < 2 && waited < 2000) begin
       env.wait_cycles(1);
       waited++;
@@ -1821,6 +1889,23 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
     env.model.stall_unsure[port] = 1'b1;
     env.model.set_error(port, KIND_STALL);
     env.model.trigger(port, TRIGGER_STALL, latest);
+
+    // Return the held credits so that the waiting TLPs can move at the trigger. Before the
+    // stall window the writes start just ahead of the other trigger and are still moving when
+    // the switch sees it. From the window on, a beat would restart the stall timer, so the
+    // credits come back only in the cycle after the first trigger that can have closed the port.
+    planned_seen = earliest + offset;
+    planned_taken = planned_seen + ((other == TRIGGER_MALFORMED) ? RECEIVE_TAKE : 0);
+    release_np = ((planned_taken < latest) ? planned_taken : latest) + 1;
+    release_posted = (planned_taken < earliest) ? planned_seen - FLOW_LEAD : release_np;
+    fork
+      begin
+        while (qps_report::cycle < release_posted) env.wait_cycles(1);
+        env.dll[port].tx.hold_class[CLASS_P] = 1'b0;
+        while (qps_report::cycle < release_np) env.wait_cycles(1);
+        env.dll[port].tx.hold_class[CLASS_NP] = 1'b0;
+      end
+    join_none
 
     // Place the other trigger
     if (other == TRIGGER_MALFORMED) begin
@@ -1852,9 +1937,9 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
       end
       seen = link_fall[port] + 1;
     end
-    note($sformatf("%s: last beat accepted in cycle %0d, oldest waiting read seen in cycle %0d, stall trigger due between cycles %0d and %0d, %s seen in cycle %0d (%0d)",
+    note($sformatf("%s: last beat accepted in cycle %0d, oldest waiting read seen in cycle %0d, stall trigger due between cycles %0d and %0d, %s seen in cycle %0d (%0d), posted credits back in cycle %0d",
                    label, last_accept[port], reads[2].start_cycle + 1, earliest, latest,
-                   trigger_name(other), seen, seen - earliest));
+                   trigger_name(other), seen, seen - earliest, release_posted));
 
     taken = (other == TRIGGER_MALFORMED) ? seen + RECEIVE_TAKE : seen;
 
@@ -1893,6 +1978,11 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
 
     // Bounds from the trigger cycle, which is the other trigger's if its bit is set
     bound = bits[other] ? seen : ((taken - 1 < latest) ? taken - 1 : latest);
+    foreach (accept_cycles[port][i]) if (accept_cycles[port][i] >= seen) beats_after++;
+    accept_cycles[port].delete();
+    if (beats_after > 0) flowing_rounds++;
+    note($sformatf("%s: %0d transmit beats accepted from the trigger cycle on, the last in cycle %0d (%0d after the trigger)",
+                   label, beats_after, last_accept[port], last_accept[port] - bound));
     check(last_accept[port] <= bound + 16, $sformatf(
           "%s: port %0d accepted a transmit beat in cycle %0d, trigger by cycle %0d", label, port,
           last_accept[port], bound));
@@ -1928,6 +2018,7 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
     // Clear the error status, release the port and bring up a new link for the next round
     write_bridge(port, REG_ERR_STS, 32'h0000_00ff);
     write_bridge(port, pcie_cap[port] + 8, 32'h000f_0000, 4'b1100);
+    env.dll[port].tx.hold_class[CLASS_P] = 1'b0;
     env.dll[port].tx.hold_class[CLASS_NP] = 1'b0;
     settle();
     release_port(port);
@@ -1969,6 +2060,12 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
     check(both > 0, $sformatf(
           "%s sweep: no offset set both TRIGGER bits (other alone up to %0d, stall alone from %0d)",
           trigger_name(other), last_other, first_stall));
+    note($sformatf("%s sweep: transmit beats accepted after the trigger cycle in %0d rounds",
+                   trigger_name(other), flowing_rounds));
+    check(flowing_rounds > 0, $sformatf(
+          "%s sweep: no round had a transmit beat after the trigger, so the 16-cycle bound was not exercised",
+          trigger_name(other)));
+    flowing_rounds = 0;
     offsets.delete();
     triggers.delete();
   endfunction
@@ -1985,6 +2082,7 @@ class qps_test_two_triggers_one_cycle extends qps_contain_test;
     if ($value$plusargs("sweep=%s", only))
       sweep = (only == "surprise") ? '{TRIGGER_SURPRISE} : '{TRIGGER_MALFORMED};
     configure();
+    log_accepts = 1'b1;
     start_watch();
     write_bridge(port, REG_STALL_TIMEOUT, TIMEOUT);
     foreach (sweep[s]) begin
