@@ -612,9 +612,13 @@ including any change of an output such as dn_link_disable or dn_hot_reset,
 before its completion's sop beat is sent. A TLP whose header beat is received
 after the completion's eop beat has been accepted is handled with the new
 value. A TLP whose header beat is received before the write request's header
-beat is handled with the old value. A TLP in between can see either. A read
-returns the register as it was in some cycle between the request's eop beat
-and its completion's sop beat.
+beat is handled with the old value. A TLP in between can see either. The same
+holds for a bridge event (a link change, a containment or an error) that
+falls between the write request's header beat and its completion's eop beat:
+the event can be handled with the old or the new value of the enables it
+reads, and the messages it sends follow that value. A read returns the
+register as it was in some cycle between the request's eop beat and its
+completion's sop beat.
 
 Routing
 =======

@@ -275,7 +275,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
 | Log FIFO after a port closes | weakness | The switch writes the PORT_CLOSED records of a closing port in an order the specification leaves open, so the model stops comparing a log's FIFO registers once two different records may have landed in either order. The record counters are still compared. |
 | Configuration write under traffic | weakness | For memory requests and completions received between a configuration write and its completion, the model accepts every outcome that the registers before and after each write in flight give (another port, a UR or CA answer, or a drop with its record), and `bus_reprogram` moves windows and bus ranges between ports and to nowhere under traffic. Messages and configuration requests are still routed with the registers the model holds when it sees their eop, and the receive checks (Max_Payload_Size) use the value in force at the eop. An outcome left open expects no error message for its error kind, and a poisoned TLP left open counts its POISONED record even when it is dropped. `random_events` still reprograms only once traffic has settled. |
-| Interrupts and configuration writes | weakness | The model applies a configuration write to the interrupt state (Interrupt Disable, MSI Enable, the event enables and INT_EN) from the cycle it sees the request, but the switch may apply it in any cycle up to its completion's sop. A link change or containment of the bridge in that interval can legally give MSI or INTx messages that the model does not accept. At a link-down that clears a port's device INTx on the wire of the bridge's own INTA and sets Data Link Layer State Changed with that INTA enabled, the switch may send nothing or a Deassert_INTx and Assert_INTx pair, and the model accepts only nothing. `intx_aggregate` keeps these cases apart. The specification does not say which value a bridge event in that interval uses. |
+| Interrupts and configuration writes | weakness | The model applies a configuration write to the interrupt state (Interrupt Disable, MSI Enable, the event enables and INT_EN) from the cycle it sees the request, but the switch may apply it in any cycle up to its completion's sop. A link change or containment of the bridge in that interval can legally give MSI or INTx messages that the model does not accept. At a link-down that clears a port's device INTx on the wire of the bridge's own INTA and sets Data Link Layer State Changed with that INTA enabled, the switch may send nothing or a Deassert_INTx and Assert_INTx pair, and the model accepts only nothing. `intx_aggregate` keeps these cases apart. The specification lets a bridge event in that interval use either value, but the model does not yet accept both. |
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | `make coverage` | target missed, not in CI | The testbench and RTL contain no SystemVerilog cover points, so the cover-point part of the target is missed and `make coverage` ends with a failure, although lines and branches are above 90 percent (see measured results). The figures count the 16 known failing runs, which end at their failed check and still write their coverage. From an empty compiler cache each of the two coverage builds took 440 to 520 CPU seconds, and the runs took 1,112 CPU seconds (17 minutes with two jobs on a loaded machine). The target is not in CI. |
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
