@@ -11,7 +11,7 @@ port_path_bmc: depth 8
 
 [engines]
 ~port_path_bmc: abc pdr
-port_path_bmc: smtbmc yices
+port_path_bmc: smtbmc bitwuzla
 
 [script]
 port_path_bmc: read_slang -D FORMAL -D SYNTHESIS -D QPS_FV_SOURCE=0 -I . qps_pkg.sv qps_egress_path_queue.sv qps_order_queue.sv qps_path_props.sv qps_order_queue_props.sv qps_fv_order_queue.sv --top qps_fv_order_queue

@@ -14,12 +14,16 @@ proofs=(
   "formal/order_queue.sby generator_path prove g_path\[2\]"
   "formal/order_queue.sby port_path_bmc 8 g_path\[0\]|g_answer\[0\]"
   "formal/buffer_bank.sby rows8 prove u_props"
+  "formal/ingress_credit.sby upstream_bmc 6 u_ingress_credit_props"
+  "formal/ingress_credit.sby downstream_bmc 6 u_ingress_credit_props"
+  "formal/egress_sched.sby upstream_bmc 8 u_props"
 )
 
 for tool in sby yosys yosys-smtbmc yices-smt2 python3; do
   command -v "$tool" >/dev/null || { echo "formal: $tool is missing"; exit 1; }
 done
 mkdir -p "$out"
+rm -f "$out"/*.lines "$out"/*.rc
 
 # Run one proof with a time limit
 run_proof() {
@@ -42,7 +46,7 @@ for proof in "${proofs[@]}"; do
   read -r file task expected filter <<<"$proof"
   name=$(basename "$file" .sby)_$task
   rc=$(cat "$out/$name.rc" 2>/dev/null || echo none)
-  python3 - "$out/$name/status.sqlite" "$name" "$expected" "$filter" "$rc" <<'EOF' || failed=1
+  python3 - "$out/$name/status.sqlite" "$name" "$expected" "$filter" "$rc" <<'EOF' | tee "$out/$name.lines"
 import os
 import re
 import sqlite3
@@ -80,10 +84,13 @@ for prop in sorted(selected):
     print(f"{name}: {label}: {result}")
 sys.exit(1 if bad else 0)
 EOF
+  [ "${PIPESTATUS[0]}" -eq 0 ] || failed=1
 done
 
+proved=$(cat "$out"/*.lines 2>/dev/null | grep -c ': proved$' || true)
+bounded=$(cat "$out"/*.lines 2>/dev/null | grep -c ': bounded depth' || true)
 if [ "$failed" -ne 0 ]; then
-  echo "formal: FAILED"
+  echo "formal: FAILED ($proved proved, $bounded bounded, the rest failed or undecided)"
   exit 1
 fi
-echo "formal: every property proved"
+echo "formal: $proved properties proved, $bounded bounded as listed"
