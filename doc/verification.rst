@@ -233,33 +233,85 @@ waived rows pass.
 Formal
 ------
 
-``make formal`` runs SymbiYosys on small configurations of the order queue
-and of one buffer bank, with Yosys reading the RTL through its slang
-frontend. Each proof has a time limit of 120 seconds, and the script prints
-one line per property: proved, bounded with its depth, FAILED or undecided.
-It fails on anything but proved or the documented bound. A time-out counts as
-undecided.
+``make formal`` runs SymbiYosys on small configurations of the order queue,
+one buffer bank, the ingress credit manager and the egress scheduler, with
+Yosys reading the RTL through its slang frontend. Two proofs run at a time,
+each with a limit of 120 seconds. The script prints one line per property
+(proved, bounded with its depth, FAILED or undecided) and a summary line. It
+fails on anything but proved or the bound listed for the proof, and a
+time-out counts as undecided.
 
-The properties are written against module ports from the unit contracts of
-the microarchitecture document. Each checker module in ``formal/`` holds an
-independent reference of the unit (a ring of tokens per class with a count of
-earlier posted tokens, or a reference free list) and states every property
-twice. The formal build uses an immediate assertion of one expression per
-property, because Yosys takes nothing else, and simulation uses the
-concurrent twin. The same checkers can be bound into a simulation build
-with ``formal/qps_order_queue_bind.sv`` and ``formal/qps_buffer_bank_bind.sv``.
-No test list names them yet, because the simulation twins have not yet run
-clean in a unit testbench (see the known issues of the README). Assumptions on the
+Each checker module in ``formal/`` holds an independent reference of its
+unit, written from the unit contract in the microarchitecture document: a
+ring of tokens per class with a count of earlier posted tokens, a reference
+free list, the partner's view of the credit counters, or the previous cycle
+of every queue head. Every property is written once with the macros of
+``formal/qps_fv_defs.svh``. The formal build turns it into a clocked
+immediate assertion of one expression, because Yosys takes nothing else, and
+simulation turns it into the concurrent twin. Assumptions on the
 surroundings become assertions in simulation, except the ones marked
 formal-only below.
 
-The order queue harness ``formal/qps_fv_order_queue.sv`` uses a
-configuration of its own with one downstream port, egress port 1, and header
-credits that give FIFOs of 2 entries per class on the path from port 0 and
-2 completion entries on the generator path. Token fields that the queue only
-carries (data credits, line count, shared, INTx) are held at zero, the entry
-is limited to 2 bits and the ID hash to 1 bit. The queue treats every value
-of these fields alike.
+Proofs
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Size
+     - Engine
+     - Result
+   * - Order queue, port 0 path, posted and non-posted traffic
+     - FIFOs of 2
+     - ``abc pdr``
+     - proved
+   * - Order queue, port 0 path, posted and completion traffic
+     - FIFOs of 2
+     - ``abc pdr``
+     - proved
+   * - Order queue, generator path
+     - 2 completion entries
+     - ``abc pdr``
+     - proved
+   * - Order queue, port 0 path, all three classes
+     - FIFOs of 2
+     - ``smtbmc bitwuzla``
+     - bounded, depth 8
+   * - Buffer bank
+     - 8 rows
+     - ``smtbmc yices``, k-induction of depth 6
+     - proved
+   * - Ingress credit manager, upstream port
+     - storage build credits
+     - ``smtbmc bitwuzla``
+     - bounded, depth 6
+   * - Ingress credit manager, downstream x4 port
+     - storage build credits
+     - ``smtbmc bitwuzla``
+     - bounded, depth 6
+   * - Egress scheduler, upstream egress
+     - one downstream port and the generator
+     - ``smtbmc bitwuzla``
+     - bounded, depth 8
+
+A bounded proof finds no failure within that many cycles from reset and says
+nothing beyond them. The depths are set by the time limit.
+
+Order queue
+~~~~~~~~~~~
+
+The harness ``formal/qps_fv_order_queue.sv`` uses a configuration of its own
+with one downstream port, egress port 1, and header credits that give FIFOs
+of 2 entries per class on the path from port 0 and 2 completion entries on
+the generator path. Token fields that the queue only carries (data credits,
+line count, shared, INTx) are held at zero, the entry is limited to 2 bits
+and the ID hash to 1 bit. The queue treats every value of these fields
+alike. The proof of the port 0 path with all three classes at once did not
+finish within the limit with ``abc pdr``, so the unbounded proofs take the
+non-posted and the completion class one at a time with the posted class.
+Interactions between the non-posted and completion FIFOs of one path are
+therefore covered only by the bounded check.
 
 .. list-table::
    :header-rows: 1
@@ -271,35 +323,48 @@ of these fields alike.
        enqueue order, until it is popped or taken back.
    * - ``p_never_waits``
      - A posted head is always eligible.
-   * - ``np_ok_allowed``, ``cpl_ok_allowed``, ``np_pop_allowed``, ``cpl_pop_allowed``
-     - A request or completion is eligible, or popped, only when no posted
-       token enqueued earlier on the path is still queued, or its relaxed
+   * - ``np_ok_allowed``, ``cpl_ok_allowed``
+     - A request or completion is eligible only when no posted token
+       enqueued earlier on the path is still queued, or its relaxed
        ordering (completions), passes-posted (completions) or ID-based
-       exception applies. An ID-based token may pass only posted tokens with a
-       different ID hash.
+       exception applies. An ID-based token may pass only posted tokens with
+       a different ID hash.
+   * - ``np_pop_allowed``, ``cpl_pop_allowed`` (formal only)
+     - A request or completion is popped only under the same rule.
    * - ``np_progress``, ``cpl_progress``
      - A head with no earlier posted token queued, or a relaxed or
-       passes-posted completion, is eligible in the same cycle. This bounds
-       the wait to one cycle after the last earlier posted token leaves or is
-       taken back.
+       passes-posted completion, is eligible in the same cycle.
    * - ``answer_once``, ``answer_taken``, ``answer_quiet``
      - Every take-back request gets one answer in the next cycle, and
        ``taken`` is high exactly when the named token was still queued and
        not popped in the request cycle.
 
-The environment of the order queue is assumed to pop only a valid head,
-one class per source per cycle, to enqueue only into a FIFO with room, and
-to take back only the newest token of a class in a cycle without an enqueue
-of that class. The formal build also assumes that the scheduler pops a
-request or completion only when ``head_order_ok`` is high. Simulation
-neither assumes this nor checks pops against the ordering rules, because the
-scheduler decides from registered eligibility and a closed egress drains its
-FIFOs without ordering, which the queue cannot see.
+The environment pops only a valid head, one class per source per cycle,
+enqueues only into a FIFO with room, and takes back only the newest token of
+a class in a cycle without an enqueue of that class. The formal build also
+assumes that a request or completion is popped only when ``head_order_ok``
+is high.
 
-The bank harness ``formal/qps_fv_buffer_bank.sv`` instantiates
+The pop checks run in the formal build only. A closed egress drains its
+FIFOs one token per cycle in any order, and the drained tokens are dropped or
+answered, never sent (Interface specification, Containment, queued TLPs), so
+the ordering rules (Interface specification, Ordering) do not apply to them.
+The queue has no input that tells a drain from a transmission. In the order
+queue unit testbench the pop checks failed on exactly such a drain, and the
+failure came from the property, not from the queue. The scheduler can tell
+the two apart, and its ``pick_ordered`` property checks every pick of an open
+port instead.
+
+Buffer bank
+~~~~~~~~~~~
+
+The harness ``formal/qps_fv_buffer_bank.sv`` instantiates
 ``qps_buffer_bank`` with 8 rows and 2 data bits. It assumes that the
 allocator allocates only an eligible bank and that frees name allocated rows
-only.
+only. With ``abc pdr`` a bank of 16 rows did not finish within 300 seconds,
+and a bank of 64 rows had not finished when it was stopped after three
+minutes. The 1,024-line counter of ``qps_buffer`` has no proof because
+``qps_buffer`` has the fixed size of the package.
 
 .. list-table::
    :header-rows: 1
@@ -307,61 +372,133 @@ only.
    * - Property
      - Meaning
    * - ``alloc_row_was_free``
-     - A row is handed out only while it is free, so it is never allocated
-       twice without a free in between.
+     - A row is handed out only while it is free, so it is never held by two
+       TLPs.
    * - ``free_map_matches``
      - The free bitmap equals the reference free list in every cycle.
    * - ``free_plus_allocated``
-     - Free rows plus allocated rows equal the row count in every cycle.
+     - Free rows plus allocated rows equal the row count in every cycle, so
+       allocations minus frees equal the rows held.
    * - ``alloc_writes_next``
      - Every allocation is written in the next cycle.
    * - ``eligible_has_row``, ``eligible_progress``
      - An eligible bank has a free row, and a bank with two free rows is
        eligible in the next cycle.
 
-The table gives the result of each SymbiYosys task run alone with ``sby``
-on a machine with a load average near 50 on 8 cores, with wall-clock times.
-``make formal`` itself has not yet passed (see the known issues of the
-README).
+Ingress credit manager
+~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``formal/qps_fv_ingress_credit.sv`` instantiates
+``qps_ingress_credit`` with the credits of the storage build, and
+``formal/qps_ingress_credit_bind.sv`` binds the checker into it. The checker
+keeps the partner's received counters, restarted at every FC initialization,
+the credits counted and not yet returned, the returns on their way to
+``fc_adv``, and the allowance agreed with the shared pool. The partner
+keeps within the advertisement (formal only), a TLP carries at most 32 data
+credits, returns name only held credits, and the port enables FC
+initialization only when nothing of the last link is held.
 
 .. list-table::
    :header-rows: 1
 
-   * - Proof
-     - Engine
-     - Result of the task run alone
-   * - Order queue, port 0 path, posted and non-posted traffic
-     - ``abc pdr``
-     - proved in 73 s
-   * - Order queue, port 0 path, posted and completion traffic
-     - ``abc pdr``
-     - proved in 62 s
-   * - Order queue, generator path
-     - ``abc pdr``
-     - proved in 24 s
-   * - Order queue, port 0 path, all three classes
-     - ``smtbmc yices``, bounded model check of depth 8
-     - no failure within 8 cycles of reset, in 170 s, which is over the limit
-   * - Buffer bank, 8 rows
-     - ``smtbmc yices``, k-induction of depth 6
-     - proved in 8 s
+   * - Property
+     - Meaning
+   * - ``hdr_conserved``, ``data_conserved``
+     - While fc_valid is high, the partner's window plus the credits held
+       plus the returns in flight equal the header credits or the data
+       allowance. No credit is lost or duplicated, modulo the counter width.
+   * - ``hdr_window_limit``, ``data_window_limit``, ``held_hdr_limit``
+     - The window never exceeds the credits of the class, so credits in use
+       never exceed those advertised.
+   * - ``allowance_range``, ``allowance_steps``, ``grow_has_room``
+     - The data allowance stays between its minimum and 32 times the header
+       credits, in steps of 4.
+   * - ``init_credits``
+     - FC initialization starts from the initial credits with nothing held.
+   * - ``hdr_adv_forward``, ``data_adv_forward``
+     - fc_adv never moves backward by the credit formula.
+   * - ``hdr_in_use_matches``, ``size_matches``, ``in_use_matches``,
+       ``returns_match``, ``answer_matches``, ``grow_cls_matches``,
+       ``held_within_*``, ``closed_*_window``
+     - The internal counters follow the reference. These hold the
+       induction together.
 
-The proof of the port 0 path with all three classes at once did not finish
-within the time limit with ``abc pdr``, so it is set up as a bounded check,
-and the unbounded proofs take the non-posted and the completion class one at
-a time with the posted class. Interactions between the non-posted and
-completion FIFOs of one path are therefore covered only by the bounded check.
-A bank of 64 rows did not finish k-induction within the limit either. The
-buffer's allocated-line counter in ``qps_buffer`` and the scheduler's pick
-bound are not proved, because ``qps_buffer`` has the fixed size of the
-package and the scheduler was not reached. The ``qps_buffer`` assertion that
-free plus allocated lines equal 1,024 runs in simulation only.
+The bounded check starts from reset, so within its depth the received
+counters do not wrap. A k-induction task (``upstream_prove``) is in
+``formal/ingress_credit.sby`` but is not run by ``make formal``, because at
+depths 3 and 4 it gave no answer within four minutes, and ``abc pdr`` gave
+none within two. The wrap of the counters is therefore checked only in
+simulation. In simulation the window limits are checked
+only while no overrun by the partner is outstanding, because the ingress
+testbench overruns credits on purpose.
 
-Each proof was also run against a copy of the RTL with one planted fault, and
-the proof failed as expected: a relaxed non-posted request allowed to pass
-posted tokens, a take-back granted for a token popped in the same cycle, a
-free that never reaches the bitmap, and a bank that hands out the row it gave
-in the previous cycle.
+Egress scheduler
+~~~~~~~~~~~~~~~~
+
+The harness ``formal/qps_fv_egress_sched.sv`` instantiates
+``qps_egress_sched`` for the upstream egress of a configuration with one
+downstream port, so its sources are port 1 (posted, non-posted and
+completion heads) and the generator (posted and completion heads). The heads
+are free inputs under the queue contract (a head changes only by a pop or a
+take-back, and a take-back never meets a pop of the same head). The partner
+returns only credits of TLPs it has received, advertises at most 127 header
+and 2,047 data credits at initialization, and keeps its credit valid low for
+at least two cycles once it drops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``pick_once``, ``pick_head_valid``, ``pick_token_head``
+     - At most one head is popped per cycle, and the pick names it.
+   * - ``drain_only_closed``, ``open_only_open``
+     - A drain happens only while the port is not open, and a pick of an
+       open port only with room.
+   * - ``pick_ordered``
+     - A pick of an open port takes a head that passed the ordering check in
+       the previous cycle and has stayed at the head since. With the order
+       queue properties, no pick of an open port makes a forbidden pass.
+   * - ``pick_hdr_fits``, ``pick_data_fits``
+     - A pick while the partner's credits are valid fits them by the credit
+       formula, counting every pick and restore.
+   * - ``drain_progress``
+     - A port that is not open drains a token in every cycle with room.
+   * - ``pick_bound``
+     - A head that stays eligible (open, room, a steady partner limit that
+       covers two maximum TLPs, order check passed, data ready by its tail
+       state) is picked within 3 cycles. A head of port 1 is bounded only
+       while the generator has nothing queued, because the generator is
+       served first.
+
+The bound is proved only for one port source, so the deficit-weighted round
+robin between ports has no bound. Heads of a TLP whose tail is still open,
+which wait for their lines, are outside ``pick_bound``.
+
+Simulation twins
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+     - Status
+   * - ``qps_order_queue_props``
+     - order queue unit testbench (``dv/unit/order_queue/files.f``), all four
+       egress instances
+     - runs in ``make test``
+   * - ``qps_buffer_bank_props``
+     - buffer unit testbench (``dv/unit/buffer/files.f``), every bank of both
+       builds
+     - runs in ``make test``
+   * - ``qps_ingress_credit_props``
+     - ``formal/qps_ingress_credit_bind.sv``, for the ingress unit testbench
+     - not in a test list yet
+   * - ``qps_egress_sched_props``
+     - ``formal/qps_egress_sched_bind.sv``, for the egress unit testbench
+     - not in a test list yet, not run in simulation
+
 
 Coverage
 --------
