@@ -394,8 +394,9 @@ The harness ``formal/qps_fv_ingress_credit.sv`` instantiates
 keeps the partner's received counters, restarted at every FC initialization,
 the credits counted and not yet returned, the returns on their way to
 ``fc_adv``, and the allowance agreed with the shared pool. The partner
-keeps within the advertisement (formal only), a TLP carries at most 32 data
-credits, returns name only held credits, and the port enables FC
+keeps within the advertisement (formal only), a TLP counts at most the 256
+data credits of a 1,024-dword Length field (a malformed TLP is counted as
+sent), returns name only held credits, and the port enables FC
 initialization only when nothing of the last link is held.
 
 .. list-table::

@@ -46,7 +46,8 @@ module qps_ingress_credit_props
 
   localparam qps_fc_t CREDITS = qps_port_credits(CFG, PORT);
   localparam int unsigned STEP = 4;
-  localparam int unsigned MAX_TLP_CREDITS = QPS_MAX_PAYLOAD_BYTES / 16;
+  // A malformed TLP is counted by its Length field, which reaches 1,024 dwords
+  localparam int unsigned MAX_TLP_CREDITS = 1024 / 4;
 
   // Held counts use the widths of the counters they are compared with
   localparam int unsigned HELD_HDR_W = HDR_W;
@@ -146,7 +147,7 @@ module qps_ingress_credit_props
 `ifdef FORMAL
     `QPS_ASSERT(no_overrun_seen, 1'b1, !overrun_seen)
 `endif
-    `QPS_ASSUME(count_max_payload, counted, count_data <= TLP_DATA_W'(MAX_TLP_CREDITS))
+    `QPS_ASSUME(count_max_length, counted, count_data <= TLP_DATA_W'(MAX_TLP_CREDITS))
 
     // Returns come only for credits that are held
     `QPS_ASSUME(return_hdr_held, 1'b1,
