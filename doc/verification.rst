@@ -241,16 +241,18 @@ each with a limit of 120 seconds. The script prints one line per property
 fails on anything but proved or the bound listed for the proof, and a
 time-out counts as undecided.
 
-Each checker module in ``formal/`` holds an independent reference of its
+Each checker module in ``dv/sva/`` holds an independent reference of its
 unit, written from the unit contract in the microarchitecture document: a
 ring of tokens per class with a count of earlier posted tokens, a reference
 free list, the partner's view of the credit counters, or the previous cycle
 of every queue head. Every property is written once with the macros of
-``formal/qps_fv_defs.svh``. The formal build turns it into a clocked
+``dv/sva/qps_fv_defs.svh``. The formal build turns it into a clocked
 immediate assertion of one expression, because Yosys takes nothing else, and
 simulation turns it into the concurrent twin. Assumptions on the
 surroundings become assertions in simulation, except the ones marked
-formal-only below.
+formal-only below. The harnesses and SymbiYosys files are in ``formal/``, and
+the checkers sit under ``dv/`` so that the copies made for planted faults
+contain them.
 
 Proofs
 ~~~~~~
@@ -390,7 +392,7 @@ Ingress credit manager
 
 The harness ``formal/qps_fv_ingress_credit.sv`` instantiates
 ``qps_ingress_credit`` with the credits of the storage build, and
-``formal/qps_ingress_credit_bind.sv`` binds the checker into it. The checker
+``dv/sva/qps_ingress_credit_bind.sv`` binds the checker into it. The checker
 keeps the partner's received counters, restarted at every FC initialization,
 the credits counted and not yet returned, the returns on their way to
 ``fc_adv``, and the allowance agreed with the shared pool. The partner
@@ -494,10 +496,10 @@ Simulation twins
        builds
      - runs in ``make test``
    * - ``qps_ingress_credit_props``
-     - ``formal/qps_ingress_credit_bind.sv``, for the ingress unit testbench
+     - ``dv/sva/qps_ingress_credit_bind.sv``, for the ingress unit testbench
      - not in a test list yet
    * - ``qps_egress_sched_props``
-     - ``formal/qps_egress_sched_bind.sv``, for the egress unit testbench
+     - ``dv/sva/qps_egress_sched_bind.sv``, for the egress unit testbench
      - not in a test list yet, not run in simulation
 
 

@@ -15,6 +15,6 @@ prep -top qps_fv_buffer_bank
 [files]
 rtl/qps_ram_1p.sv
 rtl/qps_buffer_bank.sv
-formal/qps_fv_defs.svh
-formal/qps_buffer_bank_props.sv
+dv/sva/qps_fv_defs.svh
+dv/sva/qps_buffer_bank_props.sv
 formal/qps_fv_buffer_bank.sv

@@ -16,6 +16,6 @@ prep -top qps_fv_egress_sched
 rtl/qps_pkg.sv
 rtl/qps_rr_arb.sv
 rtl/qps_egress_sched.sv
-formal/qps_fv_defs.svh
-formal/qps_egress_sched_props.sv
+dv/sva/qps_fv_defs.svh
+dv/sva/qps_egress_sched_props.sv
 formal/qps_fv_egress_sched.sv

@@ -21,7 +21,7 @@ prep -top qps_fv_ingress_credit
 [files]
 rtl/qps_pkg.sv
 rtl/qps_ingress_credit.sv
-formal/qps_fv_defs.svh
-formal/qps_ingress_credit_props.sv
-formal/qps_ingress_credit_bind.sv
+dv/sva/qps_fv_defs.svh
+dv/sva/qps_ingress_credit_props.sv
+dv/sva/qps_ingress_credit_bind.sv
 formal/qps_fv_ingress_credit.sv

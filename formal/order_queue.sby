@@ -24,7 +24,7 @@ prep -top qps_fv_order_queue
 rtl/qps_pkg.sv
 rtl/qps_egress_path_queue.sv
 rtl/qps_order_queue.sv
-formal/qps_fv_defs.svh
-formal/qps_path_props.sv
-formal/qps_order_queue_props.sv
+dv/sva/qps_fv_defs.svh
+dv/sva/qps_path_props.sv
+dv/sva/qps_order_queue_props.sv
 formal/qps_fv_order_queue.sv
