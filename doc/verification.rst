@@ -431,7 +431,10 @@ counters do not wrap. A k-induction task (``upstream_prove``) is in
 ``formal/ingress_credit.sby`` but is not run by ``make formal``, because at
 depths 3 and 4 it gave no answer within four minutes, and ``abc pdr`` gave
 none within two. The wrap of the counters is therefore checked only in
-simulation. In simulation the window limits are checked
+simulation. The depth is also too short for a grow followed by a shrink. A
+deliberate test bug on a copy of the RTL, which leaves the withheld step in
+``fc_adv``, passes the check at depth 6, and a run of depth 10 on that copy
+gave no answer within 400 seconds. In simulation the window limits are checked
 only while no overrun by the partner is outstanding, because the ingress
 testbench overruns credits on purpose.
 
@@ -474,8 +477,10 @@ at least two cycles once it drops.
        while the generator has nothing queued, because the generator is
        served first.
 
-The bound is proved only for one port source, so the deficit-weighted round
-robin between ports has no bound. Heads of a TLP whose tail is still open,
+The bound is checked only for one port source, so the deficit-weighted round
+robin between ports has no bound. With a bound of 1 the check fails at step 5,
+and a deliberate test bug on a copy of the RTL that drops the credit check
+from the eligibility fails ``pick_data_fits`` at step 4. Heads of a TLP whose tail is still open,
 which wait for their lines, are outside ``pick_bound``.
 
 Simulation twins
