@@ -19,7 +19,7 @@ proofs=(
   "formal/egress_sched.sby upstream_bmc 8 u_props"
 )
 
-for tool in sby yosys yosys-smtbmc yices-smt2 python3; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla python3; do
   command -v "$tool" >/dev/null || { echo "formal: $tool is missing"; exit 1; }
 done
 mkdir -p "$out"
