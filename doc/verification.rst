@@ -502,11 +502,22 @@ Simulation twins
      - runs in ``make test``
    * - ``qps_ingress_credit_props``
      - ``dv/sva/qps_ingress_credit_bind.sv``, for the ingress unit testbench
-     - not in a test list yet
+     - not in a test list yet, see below
    * - ``qps_egress_sched_props``
      - ``dv/sva/qps_egress_sched_bind.sv``, for the egress unit testbench
-     - not in a test list yet, not run in simulation
+     - not in a test list yet, see below
 
+
+The ingress unit testbench with the credit checker bound in passed seeds 1
+to 3 in a build outside the test list. Its first run failed
+``count_max_payload``, an assumption that a counted TLP carries at most 32
+data credits. A malformed TLP is counted by its Length field, so the
+assumption now allows 256. The egress unit testbench with the order-queue and
+scheduler checkers bound in failed ``ok_has_head`` in its first run on seeds
+1 and 2. The egress hides a posted INTx head from the scheduler by clearing
+its valid flag but not its order flag, which the scheduler never reads alone,
+so that assumption was dropped. The egress testbench has not been run with
+the checkers since.
 
 Coverage
 --------

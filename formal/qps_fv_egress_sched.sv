@@ -118,7 +118,6 @@ module qps_fv_egress_sched
       end
       always_comb assume (head_token[s][c].data_credits <= QPS_DCRED_W'(QPS_MAX_PAYLOAD_BYTES / 16));
     end
-    always_comb assume (!head_order_ok[s][QPS_CLS_P] || head_valid[s][QPS_CLS_P]);
   end
   always_comb assume (restore_cls != 2'd3);
 

@@ -173,8 +173,7 @@ module qps_egress_sched_props
     for (genvar c = 0; c < QPS_CLASSES; c++) begin : g_class
       `QPS_ASSUME(head_stays, was_valid[s][c] && !was_popped[s][c] && !was_removed[s][c],
                   head_valid[s][c] && head_token[s][c] == was_token[s][c])
-      `QPS_ASSUME(removed_has_head, head_removed[s][c], head_valid[s][c] && !pop[s][c])
-      `QPS_ASSUME(ok_has_head, head_order_ok[s][c], head_valid[s][c])
+      `QPS_ASSUME(removed_not_popped, head_removed[s][c], !pop[s][c])
     end
   end
 
