@@ -32,9 +32,10 @@ OPERATORS = [
     ("!", ""),
 ]
 
-# Unit testbenches with the longest builds first, ingress taking longest in Verilator
-SLOWEST_FIRST = ["ingress", "egress", "contain", "tlp_gen", "config", "buffer", "route",
+# Unit testbenches with the longest builds first, for a tree where make test has not run
+SLOWEST_FIRST = ["egress", "ingress", "contain", "tlp_gen", "config", "buffer", "route",
                  "order_queue"]
+NO_SPACE = "No space left on device"
 
 CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|grant|gnt|open|full|empty|busy|"
                            r"pending|request|req|enable|drop|final|abandon|closed|done)\b")
@@ -160,17 +161,20 @@ def write_pool(rows, units):
     for row in rows:
         unit = row["test"][len("unit_"):]
         work = row["id"]
-        # Order the mutant after the unmutated build so that the compiler cache holds its objects
+        # Build, run and delete the objects in one job, so that at most one object folder per job
+        # is on disk. The copy of the sources and the logs stay. The build is ordered after the
+        # unmutated build so that the compiler cache holds its objects, and it only reads the
+        # cache, because no later build can use a mutant's objects.
         text += [f"all: {work}/run.rc",
-                 f"{work}/build.rc: | base/{unit}/build.rc",
-                 f"\t+@echo 'mutants: building {work}'; cd {work} && {timed} {verilate} qps_tb_{unit} "
-                 f"obj -f dv/unit/{unit}/files.f >build.log 2>&1; echo $$? >build.rc; }} "
-                 f"2>build.time",
-                 f"{work}/run.rc: {work}/build.rc",
-                 f"\t@cd {work} && if [ \"$$(cat build.rc)\" = 0 ]; then "
+                 f"{work}/run.rc: | base/{unit}/build.rc",
+                 f"\t+@echo 'mutants: building {work}'; cd {work} && {{ {timed} "
+                 f"CCACHE_READONLY=1 {verilate} qps_tb_{unit} obj -f dv/unit/{unit}/files.f "
+                 f">build.log 2>&1; echo $$? >build.rc; }} 2>build.time; "
+                 f"if [ \"$$(cat build.rc)\" = 0 ]; then "
                  f"echo 'mutants: running {work}'; "
                  f"{timed} timeout 900 obj/Vqps_tb_{unit} {run_flags} >run.log 2>&1; "
-                 f"echo $$? >run.rc; }} 2>run.time; else echo build-error >run.rc; fi"]
+                 f"echo $$? >run.rc; }} 2>run.time; else echo build-error >run.rc; fi; "
+                 f"rm -rf obj; }}"]
     pool = os.path.join(ROOT, "build", "mutants", "pool.mk")
     with open(pool, "w") as handle:
         handle.write("\n".join(text) + "\n")
@@ -217,6 +221,8 @@ def outcome_of(work):
     tail = "\n".join(log.strip().splitlines()[-3:])
     if build is None or build.strip() != "0":
         text = read_text(os.path.join(work, "build.log")) or ""
+        if NO_SPACE in text:
+            return "build error, the disk is full", text.strip()[-400:]
         return "build error", text.strip()[-400:]
     if status is None:
         return "no exit status", tail
@@ -262,11 +268,17 @@ def run(jobs, only):
             unplanted[row["id"]] = reason
     planted = [row for row in rows if row["id"] not in unplanted]
 
-    # Start the units whose testbench builds and runs take longest, so that no long job starts last
+    # Start the units whose testbench builds take longest, so that no long job starts last. The
+    # CPU seconds of their last make test build decide, and the fixed list covers a fresh tree.
     order = {unit: rank for rank, unit in enumerate(SLOWEST_FIRST)}
-    units = sorted({row["test"][len("unit_"):] for row in planted},
-                   key=lambda unit: (order.get(unit, len(order)), unit))
-    planted.sort(key=lambda row: order.get(row["test"][len("unit_"):], len(order)))
+
+    def build_cost(unit):
+        seconds = cpu_seconds(os.path.join(ROOT, "build", "logs", f"build_unit_{unit}.time"))
+        return (-(seconds or 0), order.get(unit, len(order)), unit)
+
+    units = sorted({row["test"][len("unit_"):] for row in planted}, key=build_cost)
+    planted.sort(key=lambda row: units.index(row["test"][len("unit_"):]))
+    print(f"mutants: unit order {' '.join(units)}")
 
     # Build and run everything in one job pool
     pool = write_pool(planted, units)
@@ -317,6 +329,11 @@ def run(jobs, only):
         elif verdict in ("survived", "not run") and tail:
             print("    " + tail.replace("\n", "\n    "))
 
+    folders = [os.path.join(root, "base", unit) for unit in units]
+    folders += [os.path.join(root, row["id"]) for row in planted]
+    full = [os.path.basename(work) for work in folders if "disk is full" in outcome_of(work)[0]]
+    if full:
+        print(f"mutants: FAILED, the disk filled up during the builds of {' '.join(full)}")
     print(f"mutants: {counts['caught']} caught, {counts['survived']} survived, "
           f"{counts['waived']} waived, {counts['known']} known survivors, "
           f"{counts['not run']} not run, {counts['listed']} listed but caught")
