@@ -6,13 +6,21 @@ export TMPDIR=/tmp
 jobs=${JOBS:-$(nproc)}
 logs=build/logs
 pool=build/tests.mk
-mkdir -p "$logs" build/unit
-rm -f "$logs"/*.rc "$logs"/*.log "$logs"/*.time
+coverage=build/coverage
+mkdir -p "$logs" build/unit "$coverage/dat"
+rm -f "$logs"/*.rc "$logs"/*.log "$logs"/*.time "$coverage"/dat/*.dat
 
-# Builds, longest first: name, top module, object folder, Verilator arguments
-builds=("tb_storage qps_tb_top build/tb_storage -DQPS_BUILD_STORAGE -f rtl/qps_storage.f -f dv/tb/tb.f"
-        "tb_accel qps_tb_top build/tb_accel -DQPS_BUILD_ACCEL -f rtl/qps_accel.f -f dv/tb/tb.f")
-for unit in ingress egress tlp_gen contain config buffer route order_queue; do
+# Builds, longest first: name, top module, object folder, Verilator arguments. The top-level
+# testbenches carry line and cover-point coverage, and their own main writes the coverage file
+# of a run that fails a check.
+top_flags="--coverage-line --coverage-user"
+builds=()
+for unit in egress ingress; do
+  [ -f "dv/unit/$unit/files.f" ] && builds+=("unit_$unit qps_tb_$unit build/unit/$unit -f dv/unit/$unit/files.f")
+done
+builds+=("tb_storage qps_tb_top build/tb_storage $top_flags -DQPS_BUILD_STORAGE -f rtl/qps_storage.f -f dv/tb/tb.f"
+         "tb_accel qps_tb_top build/tb_accel $top_flags -DQPS_BUILD_ACCEL -f rtl/qps_accel.f -f dv/tb/tb.f")
+for unit in tlp_gen contain config buffer route order_queue; do
   [ -f "dv/unit/$unit/files.f" ] && builds+=("unit_$unit qps_tb_$unit build/unit/$unit -f dv/unit/$unit/files.f")
 done
 for dir in dv/unit/*/; do
@@ -27,7 +35,9 @@ while read -r test_build test seeds; do
   for build in storage accel; do
     [ "$test_build" = "$build" ] || [ "$test_build" = "both" ] || continue
     for seed in $seeds; do
-      runs+=("${build}_${test}_$seed build/tb_$build/Vqps_tb_top +test=$test +seed=$seed +verilator+seed+$seed")
+      name=${build}_${test}_$seed
+      arguments="+test=$test +seed=$seed +verilator+seed+$seed +verilator+coverage+file+$coverage/dat/$name.dat"
+      runs+=("$name build/tb_$build/Vqps_tb_top $arguments")
     done
   done
 done < <(grep -v '^#' dv/tests.txt | awk 'NF')
@@ -55,19 +65,24 @@ runs=("${first[@]}" "${rest[@]}")
 {
   echo "SHELL := /bin/bash"
   echo "all:"
-  for build in cocotb_storage cocotb_accel; do
-    echo "all: $logs/$build.rc"
-    echo "$logs/$build.rc:"
-    echo "	+@echo 'run: $build'; TIMEFORMAT='%R %U %S'; { time timeout 2400 python3 dv/cocotb/run_enumerate.py" \
-         "${build#cocotb_} >$logs/$build.log 2>&1; echo \$\$? >\$@; } 2>$logs/$build.time"
-  done
   for build in "${builds[@]}"; do
     read -r name top dir arguments <<<"$build"
+    main=
+    [[ "$name" == tb_* ]] && main="VERILATE_MAIN=scripts/coverage_main.cpp "
     echo "all: $dir/V$top"
     echo ".PHONY: $dir/V$top"
     echo "$dir/V$top:"
-    echo "	+@echo 'build: $name'; TIMEFORMAT='%R %U %S'; { time scripts/verilate.sh $top $dir $arguments" \
+    echo "	+@echo 'build: $name'; TIMEFORMAT='%R %U %S'; { time ${main}scripts/verilate.sh $top $dir $arguments" \
          ">$logs/build_$name.log 2>&1; echo \$\$? >$logs/build_$name.rc; } 2>$logs/build_$name.time"
+
+    # Start the cocotb builds after the top-level testbenches, ahead of the short unit builds
+    [ "$name" = tb_accel ] || continue
+    for cocotb in cocotb_storage cocotb_accel; do
+      echo "all: $logs/$cocotb.rc"
+      echo "$logs/$cocotb.rc:"
+      echo "	+@echo 'run: $cocotb'; TIMEFORMAT='%R %U %S'; { time timeout 2400 python3 dv/cocotb/run_enumerate.py" \
+           "${cocotb#cocotb_} >$logs/$cocotb.log 2>&1; echo \$\$? >\$@; } 2>$logs/$cocotb.time"
+    done
   done
   for run in "${runs[@]}"; do
     read -r name binary arguments <<<"$run"
@@ -97,12 +112,18 @@ failed=0
 known=0
 listed_passing=0
 ran=()
+disk_full=()
 for build in "${builds[@]}"; do
   read -r name _ <<<"$build"
   rc=$(cat "$logs/build_$name.rc" 2>/dev/null || echo missing)
   if [ "$rc" != 0 ]; then
     failed=$((failed + 1))
-    echo "FAIL build_$name (status $rc, log: $logs/build_$name.log)"
+    if grep -qs "No space left on device" "$logs/build_$name.log"; then
+      echo "FAIL build_$name (the disk is full, log: $logs/build_$name.log)"
+      disk_full+=("build_$name")
+    else
+      echo "FAIL build_$name (status $rc, log: $logs/build_$name.log)"
+    fi
     tail -5 "$logs/build_$name.log" 2>/dev/null
   fi
 done
@@ -130,6 +151,9 @@ for run in "${runs[@]}" "cocotb_storage" "cocotb_accel"; do
     fi
   else
     failed=$((failed + 1))
+    if grep -qs "No space left on device" "$log"; then
+      disk_full+=("$name")
+    fi
     case $rc in
       missing) reason="no exit status" ;;
       124) reason="wall-clock time-out" ;;
@@ -163,6 +187,7 @@ for run in "${runs[@]}" "cocotb_storage" "cocotb_accel"; do
   echo "$wall $user $system $name"
 done | sort -k1,1 -g -r | head -10 | awk '{printf "  %-40s %6.0f s wall %6.0f s CPU\n", $4, $1, $2 + $3}'
 
+[ "${#disk_full[@]}" -eq 0 ] || echo "tests: FAILED, the disk filled up in ${disk_full[*]}"
 echo "known failing: $known"
 echo "tests: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
