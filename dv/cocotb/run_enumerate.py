@@ -40,10 +40,11 @@ def run_build(build, seed):
     results.unlink(missing_ok=True)
     runner = cocotb_runner.get_runner("verilator")
 
-    # Rebuild only when an RTL file is newer than the model, because a full Verilator build takes minutes
+    # Rebuild only when an RTL file or these build flags are newer than the model, because a full
+    # Verilator build takes minutes
     sources = file_list(build)
     binary = build_dir / top
-    inputs = [Path(source) for source in sources] + [ROOT / "rtl" / f"qps_{build}.f"]
+    inputs = [Path(source) for source in sources] + [ROOT / "rtl" / f"qps_{build}.f", Path(__file__)]
     if binary.exists() and all(path.stat().st_mtime < binary.stat().st_mtime for path in inputs):
         print(f"cocotb: {top} is up to date", flush=True)
     else:
