@@ -79,19 +79,22 @@ The following is built and runs at the top level of both builds:
 
 The test command is `bash .ci/run`. It installs ccache with apt-get and
 cocotb 2.1.0 and cocotbext-pcie 0.2.16 with pip, then runs `make lint`,
-`make elab`, `make formal`, `make test` and `make mutants` in that order, prints the wall
-time, CPU time (user and system) and load of each phase (`phase lint: <seconds> s,
-<seconds> s CPU`) and of the whole run, and ends with one line
-`N passed, M failed` that adds the counts of the test and mutant runners and
-counts a failed lint or elab phase as one failure. The run fails if any phase
-fails. The tools are Verilator 5.052, slang and Yosys with its slang
-frontend, which the machine image provides.
+`make elab`, `make formal`, `make test` and `make mutants` in that order. It
+prints the free disk at its start and end, the wall time, CPU time (user and
+system) and load of each phase (`phase lint: <seconds> s, <seconds> s CPU`) and
+of the whole run, the peak size of the build folder (sampled every 10 s) and the
+size of the compiler cache. It ends with one line `N passed, M failed` that adds
+the counts of the test and mutant runners and counts a failed lint or elab phase
+as one failure. The run fails if any phase fails. A build that fails because the
+disk is full is reported as `the disk is full`, and the run then ends with
+`ci: FAILED, the disk filled up`. The tools are Verilator 5.052, slang and Yosys
+with its slang frontend, which the machine image provides.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds side by side (waivers with reasons in `scripts/waivers.vlt`) |
 | `make elab` | Yosys elaboration of both builds side by side, failing on any latch, async-load flop, combinational loop, undriven or multiply driven net |
-| `make test` | Unit testbenches on seeds 1 to 3, top-level tests of both builds and the cocotb enumeration test |
+| `make test` | Unit testbenches on seeds 1 to 3, top-level tests of both builds with coverage collection, and the cocotb enumeration test |
 | `make mutants` | The planted faults of `dv/mutants.tsv`, each on a copy of the RTL |
 | `make model` | The Murphi models with rumur (Debian package `rumur`), outside CI |
 | `make synth` | Synthesis and timing of both builds with the OpenROAD flow for ASAP7, outside CI |
@@ -101,12 +104,21 @@ frontend, which the machine image provides.
 `make test` and `make mutants` each write one makefile of builds and runs
 under `build/` and run it with `make -j $JOBS` (default `nproc`), so every
 Verilator C++ compile and every simulation shares one job server. Builds are
-listed first, the top-level testbenches before the unit testbenches, and the
-runs known to be long (storage `random_events` seed 3 and the INTx,
-`credit_wrap` and `config_regs` tests) start ahead of the others. At the end,
-`make test` lists its five slowest builds by CPU time and its ten slowest
+listed first and longest first: the egress and ingress unit testbenches, the
+two top-level testbenches, the two cocotb builds and then the other unit
+testbenches. The runs known to be long (storage `random_events` seed 3 and the
+INTx, `credit_wrap` and `config_regs` tests) start ahead of the others. At the
+end, `make test` lists its five slowest builds by CPU time and its ten slowest
 runs by wall time, from the `.time` file that each job writes into
 `build/logs`.
+
+`make test` builds the two top-level testbenches with `--coverage-line
+--coverage-user` and the main in `scripts/coverage_main.cpp`, and every
+top-level run writes its own coverage file
+(`build/coverage/dat/<build>_<test>_<seed>.dat`). That main ends a run at a
+failed check as `$finish` would, so that a failing run still writes its
+coverage file, and it exits with status 1, which the runner counts as a
+failure. `make test` deletes the old coverage files when it starts.
 
 `scripts/verilate.sh` holds the Verilator flags that both targets use, so a
 mutant is built exactly like the testbench it is run against. Four build
@@ -133,19 +145,31 @@ settings keep the C++ compile short:
   unit testbenches have no class files.
 
 The cocotb test builds the two switch tops through cocotb's runner, which
-gets the first two settings as build arguments.
+gets the first two settings as build arguments. It rebuilds a top when an RTL
+file or `dv/cocotb/run_enumerate.py` is newer than the model. These builds cannot
+take objects from the testbench builds, because they translate another top (the
+switch without the testbench) with cocotb's VPI options, so every generated file
+differs.
 
-C++ objects are cached with ccache in `build/ccache`. A mutant changes one
-RTL line, so only the generated files that hold that logic miss the cache,
-and the rest of its testbench comes from the unmutated build. For row M05
-of the egress unit, four of 27 generated files were compiled again, and the
-rebuild took 43 CPU seconds, of which Verilator took about 33.
+C++ objects are cached with ccache in `build/ccache`, which `.ci/run` caps at
+4 GB (`CCACHE_MAXSIZE`). A mutant changes one RTL line, so only the generated
+files that hold that logic miss the cache, and the rest of its testbench comes
+from the unmutated build. For row M05 of the egress unit, four of 27 generated
+files were compiled again, and the rebuild took 43 CPU seconds, of which
+Verilator took about 33. A mutant build reads the cache but adds nothing to it
+(`CCACHE_READONLY`), because no later build uses a mutant's objects.
 
 `make mutants` builds each unmutated unit testbench in the folder that
 `make test` uses (`build/unit/<unit>`). Verilator skips a translation whose
 sources and options are unchanged, so after `make test` these builds take
-well under a second. Before, they repeated the translation of every unit
-testbench in a folder of their own.
+well under a second. Each planted fault is then built, run and its object
+folder deleted in one job, so no more than `$JOBS` of these folders are on disk
+at a time. The copy of the sources and the build and run logs stay in
+`build/mutants/<id>`. The units start in the order of the CPU time of their
+last `make test` build, longest first, or in a fixed order (egress, ingress,
+contain and then the others) in a tree where `make test` has not run. After
+`make test`, `.ci/run` deletes the precompiled headers of the top-level and
+cocotb builds, which no later phase uses.
 
 `make coverage` builds both tops with `scripts/verilate.sh`, the coverage
 flags and a main of its own (`scripts/coverage_main.cpp`). It ends a run at a
