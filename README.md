@@ -79,8 +79,8 @@ The following is built and runs at the top level of both builds:
 
 The test command is `bash .ci/run`. It installs ccache with apt-get and
 cocotb 2.1.0 and cocotbext-pcie 0.2.16 with pip, then runs `make lint`,
-`make elab`, `make formal`, `make test` and `make mutants` in that order. It
-prints the free disk at its start and end, the wall time, CPU time (user and
+`make elab`, `make formal`, `make test`, `make coverage` and `make mutants` in
+that order. It prints the free disk at its start and end, the wall time, CPU time (user and
 system) and load of each phase (`phase lint: <seconds> s, <seconds> s CPU`) and
 of the whole run, the peak size of the build folder (sampled every 10 s) and the
 size of the compiler cache. It ends with one line `N passed, M failed` that adds
@@ -171,12 +171,13 @@ contain and then the others) in a tree where `make test` has not run. After
 `make test`, `.ci/run` deletes the precompiled headers of the top-level and
 cocotb builds, which no later phase uses.
 
-`make coverage` builds both tops with `scripts/verilate.sh`, the coverage
-flags and a main of its own (`scripts/coverage_main.cpp`). It ends a run at a
-failed check as `$finish` would, so that a failing run still writes its
-coverage file, and exits with status 1. Lines and branches are those that
-carry a Verilator coverage point. The target prints its figures per unit and
-writes the unhit lines to `build/coverage/uncovered.txt`.
+`make coverage` on its own builds both tops with the coverage flags in
+`build/coverage` and runs the top-level tests there. With
+`COVERAGE_DAT=build/coverage/dat` it builds and runs nothing and reports from
+the coverage files of the last `make test`, which is how `.ci/run` calls it.
+Lines and branches are those that carry a Verilator coverage point. The target
+prints its figures per unit and writes the unhit lines to
+`build/coverage/uncovered.txt`.
 
 Set `JOBS` to limit the parallelism, for example `JOBS=2 bash .ci/run` on a
 two-core machine. `python3 scripts/mutants.py run --unit route` runs the rows
