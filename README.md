@@ -185,44 +185,32 @@ of one unit.
 
 ### CI time
 
-The figures below come from one `bash .ci/run` on a clean clone of commit
-dee2427, with an empty `HOME` and an empty compiler cache, on two cores of
-the 8-core machine (`taskset -c 6,7 bash .ci/run`, so `nproc` and `JOBS` were
-2). No other work ran on those two cores, while the other six carried a load
-average near 20. The run passed with `146 passed, 0 failed`. CPU time is the
-user and system time of each phase. The printed CPU sums of that commit were
-empty because of a fault in `.ci/run`, so the CPU times below were read from
-the `build/ci_<phase>.cpu` files that it writes. Later commits fix that sum,
-start one more run early and let the coverage builds bring their own main,
-and have not been through a whole `bash .ci/run`.
+The last complete runs of `bash .ci/run` took the times below. Each ran on a
+clean clone with an empty `HOME` and an empty compiler cache. The two-core run
+(commit dee2427) ran on cores 6 and 7 (`taskset -c 6,7 bash .ci/run`, so
+`nproc` and `JOBS` were 2) while the other six cores carried a load average
+near 20, and it passed with `146 passed, 0 failed`. The eight-core run (commit
+37124fc, 8 jobs, load average 7 to 8) passed with `167 passed, 0 failed`. CPU
+time is the user and system time of each phase. Both runs predate the coverage
+collection of `make test`, the coverage phase and the changes to the build flow
+described below.
 
-A later run on a clean clone of commit ece7c19, with an empty `HOME` and an
-empty compiler cache, on all eight cores (8 jobs) took 1,839 s and 12,343 s
-of CPU, while a synthesis of the storage build held two cores for its first
-22 minutes. Lint took 26 s, elab 28 s, formal 36 s, test 680 s (4,352 s CPU)
-and mutants 1,068 s (7,841 s CPU), so lint, elab and test took 734 s. The
-tests passed (`135 passed, 0 failed`), and two planted-fault rows did not
-run because the lines they name had changed. Those rows now name the same
-conditions in the new code and were run again on their own. The egress unit
-testbench build has become the longest step of the test phase (657 s of wall
-time, 1,423 s of CPU), because its test sequence now compiles into four C++
-files of 17 to 25 MB, and each egress planted fault repeats that build
-(about 1,000 s of CPU for each of the six rows).
-
-| Phase | Make target | Wall time on 2 cores | CPU time |
-|---|---|---|---|
-| Lint | `make lint` | 26 s | 43 s |
-| Elaboration | `make elab` | 28 s | 47 s |
-| Formal | `make formal` | 28 s | 39 s |
-| Tests | `make test` | 1,485 s | 2,898 s |
-| Planted faults | `make mutants` | 1,255 s | 2,406 s |
-| Whole run | `bash .ci/run` | 2,822 s | 5,433 s |
+| Phase | Make target | 2 cores, wall | 2 cores, CPU | 8 cores, wall | 8 cores, CPU |
+|---|---|---|---|---|---|
+| Lint | `make lint` | 26 s | 43 s | 21 s | 37 s |
+| Elaboration | `make elab` | 28 s | 47 s | 30 s | 58 s |
+| Formal | `make formal` | 28 s | 39 s | 33 s | 46 s |
+| Tests | `make test` | 1,485 s | 2,898 s | 634 s | 4,316 s |
+| Planted faults | `make mutants` | 1,255 s | 2,406 s | 1,371 s | 10,819 s |
+| Whole run | `bash .ci/run` | 2,822 s | 5,433 s | 2,089 s | 15,276 s |
 
 The requirements aim at ten minutes for lint, test and elab and at half an
-hour for the whole run. On two cores these took 1,539 s and 2,822 s, so both
-aims are missed there (see known issues).
+hour for the whole run, so both runs miss both aims (see known issues). In the
+eight-core run the egress unit testbench build took 1,491 CPU seconds and 610 s
+of wall time, which set the length of the test phase, and its seven planted
+faults each repeated most of that build.
 
-The same run spent its CPU time as follows.
+The two-core run spent its CPU time as follows.
 
 | Part | Make target | CPU time |
 |---|---|---|
@@ -234,20 +222,9 @@ The same run spent its CPU time as follows.
 | 30 mutant runs and 7 unmutated runs | `make mutants` | 236 s |
 | Lint, elab and formal | `make lint`, `make elab`, `make formal` | 129 s |
 
-The ingress testbench is the largest single cost. Each of its planted faults
-repeats the Verilator translation of the testbench, which took 107 to 197
-CPU seconds per row, because its 0.9 MB of source becomes 75 MB of C++ in 54
-files. The largest of these files hold the test sequence, in which Verilator
-expands each call of `make_tlp` in line. Row M11 also changes most of those
-files, and its build took 482 s.
-
-Three changes to the build flow cut the CPU time without dropping a check.
-Their effect was measured per build, as below, because the machine load
-changes CPU figures by up to a third. Lint, elab and formal, which did not
-change, took 50, 57 and 57 s of CPU time at commit c0bb01a on six shared
-cores and 43, 47 and 39 s in the two-core run. The run of commit c0bb01a
-ended during `make test`, for a reason that was not found, so the test and
-planted-fault phases have no figure from before the changes.
+The changes to the build flow were measured one build at a time, as below,
+because the load of the shared machine changes CPU figures by up to a third.
+Figures in one row were taken one after the other under the same load.
 
 | Item | Before | After | How it was measured |
 |---|---|---|---|
@@ -255,11 +232,16 @@ planted-fault phases have no figure from before the changes.
 | Cold build of `tb_storage` | 681 s | 365 s | the cold build above on a loaded machine, and the two-core run |
 | cocotb build and run, accelerator top | 386 s | 175 s | `make test` at commit c0bb01a, and the two-core run |
 | Unmutated unit builds in `make mutants` | about 215 s, estimated | 1 s | the Verilator translations of the 8 unit testbenches took 193 s in the two-core run, and a repeated build of the config unit from a warm cache took 8 s, of which Verilator took 5 |
+| Cold build of `tb_storage` with coverage (`--coverage-line --coverage-user` and `scripts/coverage_main.cpp`) | 486 s without coverage | 685 s | two builds one after the other, without a compiler cache, `-j 2`, on six shared cores at a load average of 14 to 24 (833 s and 1,640 s of wall time) |
+| cocotb storage top with only the top module public (`--no-public-flat-rw --public-depth 1`), not adopted | 223 s build, 54 s run | 257 s build, 29 s run | cold builds without a compiler cache on six shared cores at a load average of 14 to 24, the run measured again on its own |
+| Planted-fault object folders on disk at once | all 30 | at most `$JOBS` | `make mutants`, from the pool it writes |
 
-With grouped class files, storage `smoke` seed 1 passed, and the two-core
-run passed every test not listed as failing. The cocotb builds now use the split
-output of the testbench builds, where Verilator had joined each top into two
-files compiled at `-Os`.
+The cocotb test uses only the switch ports, so a build that makes only the top
+module public was tried. It halved the run but made the build longer by about as
+much, so the cocotb flags were left unchanged. The coverage instrumentation
+added 199 CPU seconds to the storage build, about 5 percent of the test phase of
+the eight-core run. It replaces the separate coverage builds and reruns of
+`make coverage` (about 2,000 CPU seconds), so coverage is collected in CI.
 
 ## Measured results
 
