@@ -234,14 +234,32 @@ Figures in one row were taken one after the other under the same load.
 | Unmutated unit builds in `make mutants` | about 215 s, estimated | 1 s | the Verilator translations of the 8 unit testbenches took 193 s in the two-core run, and a repeated build of the config unit from a warm cache took 8 s, of which Verilator took 5 |
 | Cold build of `tb_storage` with coverage (`--coverage-line --coverage-user` and `scripts/coverage_main.cpp`) | 486 s without coverage | 685 s | two builds one after the other, without a compiler cache, `-j 2`, on six shared cores at a load average of 14 to 24 (833 s and 1,640 s of wall time) |
 | cocotb storage top with only the top module public (`--no-public-flat-rw --public-depth 1`), not adopted | 223 s build, 54 s run | 257 s build, 29 s run | cold builds without a compiler cache on six shared cores at a load average of 14 to 24, the run measured again on its own |
+| Six storage top-level runs (`smoke`, `random`, `random_events`, `credit_wrap`, `config_regs`, `intx_aggregate`) with coverage | 71 s | 103 s | the plain runs on the cold build above, the runs with coverage in the clean-clone run below, both at a load average near 20 |
 | Planted-fault object folders on disk at once | all 30 | at most `$JOBS` | `make mutants`, from the pool it writes |
+
+A clean clone of commit 058ff0d was run with `bash .ci/run` and `JOBS=6` on
+six shared cores at a load average of 16 to 30, and it was stopped after 80
+minutes, in `make test`, because the load would not let it finish. All builds
+of the test phase but the egress unit testbench had finished, and 19 top-level
+runs had passed. The build folder, compiler cache included, peaked at 3.3 GB
+(sampled by `.ci/run`), of which the cache took 0.4 GB. Formal failed in that
+run because the bounded order-queue proof reached its wall-clock limit of 120 s
+under that load, where it took 33 to 40 s in the runs above. No planted-fault
+phase ran, so its peak is not measured. Before, all 30 object folders stayed
+until the end of the phase. From the unit testbench folders of that run (149 to
+395 MB) they come to about 7.1 GB, which with the test phase matches the 11 to
+12 GB reached when the disk filled. Now the phase adds at most `$JOBS` folders
+of at most 0.4 GB, less the precompiled headers of the top-level and cocotb
+builds that `.ci/run` deletes before it.
 
 The cocotb test uses only the switch ports, so a build that makes only the top
 module public was tried. It halved the run but made the build longer by about as
 much, so the cocotb flags were left unchanged. The coverage instrumentation
-added 199 CPU seconds to the storage build, about 5 percent of the test phase of
-the eight-core run. It replaces the separate coverage builds and reruns of
-`make coverage` (about 2,000 CPU seconds), so coverage is collected in CI.
+added 199 CPU seconds (41 percent) to the storage build and 44 percent to the
+six runs. Applied to both builds and all top-level runs of the eight-core run,
+that is about 500 CPU seconds, or 12 percent of its test phase. It replaces the
+separate coverage builds and reruns of `make coverage` (about 2,000 CPU
+seconds), so coverage is collected in CI.
 
 ## Measured results
 
