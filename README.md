@@ -241,10 +241,10 @@ A clean clone of commit 058ff0d was run with `bash .ci/run` and `JOBS=6` on
 six shared cores at a load average of 16 to 30, and it was stopped after 80
 minutes, in `make test`, because the load would not let it finish. All builds
 of the test phase but the egress unit testbench had finished, and 19 top-level
-runs had passed. The build folder, compiler cache included, peaked at 3.3 GB
+runs had ended with status 0. The build folder, compiler cache included, peaked at 3.3 GB
 (sampled by `.ci/run`), of which the cache took 0.4 GB. Formal failed in that
 run because the bounded order-queue proof reached its wall-clock limit of 120 s
-under that load, where it took 33 to 40 s in the runs above. No planted-fault
+under that load, where the whole phase took 28 and 33 s in the runs above. No planted-fault
 phase ran, so its peak is not measured. Before, all 30 object folders stayed
 until the end of the phase. From the unit testbench folders of that run (149 to
 395 MB) they come to about 7.1 GB, which with the test phase matches the 11 to
