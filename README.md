@@ -79,19 +79,22 @@ The following is built and runs at the top level of both builds:
 
 The test command is `bash .ci/run`. It installs ccache with apt-get and
 cocotb 2.1.0 and cocotbext-pcie 0.2.16 with pip, then runs `make lint`,
-`make elab`, `make formal`, `make test` and `make mutants` in that order, prints the wall
-time, CPU time (user and system) and load of each phase (`phase lint: <seconds> s,
-<seconds> s CPU`) and of the whole run, and ends with one line
-`N passed, M failed` that adds the counts of the test and mutant runners and
-counts a failed lint or elab phase as one failure. The run fails if any phase
-fails. The tools are Verilator 5.052, slang and Yosys with its slang
-frontend, which the machine image provides.
+`make elab`, `make formal`, `make test`, `make coverage` and `make mutants` in
+that order. It prints the free disk at its start and end, the wall time, CPU time (user and
+system) and load of each phase (`phase lint: <seconds> s, <seconds> s CPU`) and
+of the whole run, the peak size of the build folder (sampled every 10 s) and the
+size of the compiler cache. It ends with one line `N passed, M failed` that adds
+the counts of the test and mutant runners and counts a failed lint or elab phase
+as one failure. The run fails if any phase fails. A build that fails because the
+disk is full is reported as `the disk is full`, and the run then ends with
+`ci: FAILED, the disk filled up`. The tools are Verilator 5.052, slang and Yosys
+with its slang frontend, which the machine image provides.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds side by side (waivers with reasons in `scripts/waivers.vlt`) |
 | `make elab` | Yosys elaboration of both builds side by side, failing on any latch, async-load flop, combinational loop, undriven or multiply driven net |
-| `make test` | Unit testbenches on seeds 1 to 3, top-level tests of both builds and the cocotb enumeration test |
+| `make test` | Unit testbenches on seeds 1 to 3, top-level tests of both builds with coverage collection, and the cocotb enumeration test |
 | `make mutants` | The planted faults of `dv/mutants.tsv`, each on a copy of the RTL |
 | `make model` | The Murphi models with rumur (Debian package `rumur`), outside CI |
 | `make synth` | Synthesis and timing of both builds with the OpenROAD flow for ASAP7, outside CI |
@@ -101,12 +104,21 @@ frontend, which the machine image provides.
 `make test` and `make mutants` each write one makefile of builds and runs
 under `build/` and run it with `make -j $JOBS` (default `nproc`), so every
 Verilator C++ compile and every simulation shares one job server. Builds are
-listed first, the top-level testbenches before the unit testbenches, and the
-runs known to be long (storage `random_events` seed 3 and the INTx,
-`credit_wrap` and `config_regs` tests) start ahead of the others. At the end,
-`make test` lists its five slowest builds by CPU time and its ten slowest
+listed first and longest first: the egress and ingress unit testbenches, the
+two top-level testbenches, the two cocotb builds and then the other unit
+testbenches. The runs known to be long (storage `random_events` seed 3 and the
+INTx, `credit_wrap` and `config_regs` tests) start ahead of the others. At the
+end, `make test` lists its five slowest builds by CPU time and its ten slowest
 runs by wall time, from the `.time` file that each job writes into
 `build/logs`.
+
+`make test` builds the two top-level testbenches with `--coverage-line
+--coverage-user` and the main in `scripts/coverage_main.cpp`, and every
+top-level run writes its own coverage file
+(`build/coverage/dat/<build>_<test>_<seed>.dat`). That main ends a run at a
+failed check as `$finish` would, so that a failing run still writes its
+coverage file, and it exits with status 1, which the runner counts as a
+failure. `make test` deletes the old coverage files when it starts.
 
 `scripts/verilate.sh` holds the Verilator flags that both targets use, so a
 mutant is built exactly like the testbench it is run against. Four build
@@ -133,26 +145,39 @@ settings keep the C++ compile short:
   unit testbenches have no class files.
 
 The cocotb test builds the two switch tops through cocotb's runner, which
-gets the first two settings as build arguments.
+gets the first two settings as build arguments. It rebuilds a top when an RTL
+file or `dv/cocotb/run_enumerate.py` is newer than the model. These builds cannot
+take objects from the testbench builds, because they translate another top (the
+switch without the testbench) with cocotb's VPI options, so every generated file
+differs.
 
-C++ objects are cached with ccache in `build/ccache`. A mutant changes one
-RTL line, so only the generated files that hold that logic miss the cache,
-and the rest of its testbench comes from the unmutated build. For row M05
-of the egress unit, four of 27 generated files were compiled again, and the
-rebuild took 43 CPU seconds, of which Verilator took about 33.
+C++ objects are cached with ccache in `build/ccache`, which `.ci/run` caps at
+4 GB (`CCACHE_MAXSIZE`). A mutant changes one RTL line, so only the generated
+files that hold that logic miss the cache, and the rest of its testbench comes
+from the unmutated build. For row M05 of the egress unit, four of 27 generated
+files were compiled again, and the rebuild took 43 CPU seconds, of which
+Verilator took about 33. A mutant build reads the cache but adds nothing to it
+(`CCACHE_READONLY`), because no later build uses a mutant's objects.
 
 `make mutants` builds each unmutated unit testbench in the folder that
 `make test` uses (`build/unit/<unit>`). Verilator skips a translation whose
 sources and options are unchanged, so after `make test` these builds take
-well under a second. Before, they repeated the translation of every unit
-testbench in a folder of their own.
+well under a second. Each planted fault is then built, run and its object
+folder deleted in one job, so no more than `$JOBS` of these folders are on disk
+at a time. The copy of the sources and the build and run logs stay in
+`build/mutants/<id>`. The units start in the order of the CPU time of their
+last `make test` build, longest first, or in a fixed order (egress, ingress,
+contain and then the others) in a tree where `make test` has not run. After
+`make test`, `.ci/run` deletes the precompiled headers of the top-level and
+cocotb builds, which no later phase uses.
 
-`make coverage` builds both tops with `scripts/verilate.sh`, the coverage
-flags and a main of its own (`scripts/coverage_main.cpp`). It ends a run at a
-failed check as `$finish` would, so that a failing run still writes its
-coverage file, and exits with status 1. Lines and branches are those that
-carry a Verilator coverage point. The target prints its figures per unit and
-writes the unhit lines to `build/coverage/uncovered.txt`.
+`make coverage` on its own builds both tops with the coverage flags in
+`build/coverage` and runs the top-level tests there. With
+`COVERAGE_DAT=build/coverage/dat` it builds and runs nothing and reports from
+the coverage files of the last `make test`, which is how `.ci/run` calls it.
+Lines and branches are those that carry a Verilator coverage point. The target
+prints its figures per unit and writes the unhit lines to
+`build/coverage/uncovered.txt`.
 
 Set `JOBS` to limit the parallelism, for example `JOBS=2 bash .ci/run` on a
 two-core machine. `python3 scripts/mutants.py run --unit route` runs the rows
@@ -160,44 +185,32 @@ of one unit.
 
 ### CI time
 
-The figures below come from one `bash .ci/run` on a clean clone of commit
-dee2427, with an empty `HOME` and an empty compiler cache, on two cores of
-the 8-core machine (`taskset -c 6,7 bash .ci/run`, so `nproc` and `JOBS` were
-2). No other work ran on those two cores, while the other six carried a load
-average near 20. The run passed with `146 passed, 0 failed`. CPU time is the
-user and system time of each phase. The printed CPU sums of that commit were
-empty because of a fault in `.ci/run`, so the CPU times below were read from
-the `build/ci_<phase>.cpu` files that it writes. Later commits fix that sum,
-start one more run early and let the coverage builds bring their own main,
-and have not been through a whole `bash .ci/run`.
+The last complete runs of `bash .ci/run` took the times below. Each ran on a
+clean clone with an empty `HOME` and an empty compiler cache. The two-core run
+(commit dee2427) ran on cores 6 and 7 (`taskset -c 6,7 bash .ci/run`, so
+`nproc` and `JOBS` were 2) while the other six cores carried a load average
+near 20, and it passed with `146 passed, 0 failed`. The eight-core run (commit
+37124fc, 8 jobs, load average 7 to 8) passed with `167 passed, 0 failed`. CPU
+time is the user and system time of each phase. Both runs predate the coverage
+collection of `make test`, the coverage phase and the changes to the build flow
+described below.
 
-A later run on a clean clone of commit ece7c19, with an empty `HOME` and an
-empty compiler cache, on all eight cores (8 jobs) took 1,839 s and 12,343 s
-of CPU, while a synthesis of the storage build held two cores for its first
-22 minutes. Lint took 26 s, elab 28 s, formal 36 s, test 680 s (4,352 s CPU)
-and mutants 1,068 s (7,841 s CPU), so lint, elab and test took 734 s. The
-tests passed (`135 passed, 0 failed`), and two planted-fault rows did not
-run because the lines they name had changed. Those rows now name the same
-conditions in the new code and were run again on their own. The egress unit
-testbench build has become the longest step of the test phase (657 s of wall
-time, 1,423 s of CPU), because its test sequence now compiles into four C++
-files of 17 to 25 MB, and each egress planted fault repeats that build
-(about 1,000 s of CPU for each of the six rows).
-
-| Phase | Make target | Wall time on 2 cores | CPU time |
-|---|---|---|---|
-| Lint | `make lint` | 26 s | 43 s |
-| Elaboration | `make elab` | 28 s | 47 s |
-| Formal | `make formal` | 28 s | 39 s |
-| Tests | `make test` | 1,485 s | 2,898 s |
-| Planted faults | `make mutants` | 1,255 s | 2,406 s |
-| Whole run | `bash .ci/run` | 2,822 s | 5,433 s |
+| Phase | Make target | 2 cores, wall | 2 cores, CPU | 8 cores, wall | 8 cores, CPU |
+|---|---|---|---|---|---|
+| Lint | `make lint` | 26 s | 43 s | 21 s | 37 s |
+| Elaboration | `make elab` | 28 s | 47 s | 30 s | 58 s |
+| Formal | `make formal` | 28 s | 39 s | 33 s | 46 s |
+| Tests | `make test` | 1,485 s | 2,898 s | 634 s | 4,316 s |
+| Planted faults | `make mutants` | 1,255 s | 2,406 s | 1,371 s | 10,819 s |
+| Whole run | `bash .ci/run` | 2,822 s | 5,433 s | 2,089 s | 15,276 s |
 
 The requirements aim at ten minutes for lint, test and elab and at half an
-hour for the whole run. On two cores these took 1,539 s and 2,822 s, so both
-aims are missed there (see known issues).
+hour for the whole run, so both runs miss both aims (see known issues). In the
+eight-core run the egress unit testbench build took 1,491 CPU seconds and 610 s
+of wall time, which set the length of the test phase, and its seven planted
+faults each repeated most of that build.
 
-The same run spent its CPU time as follows.
+The two-core run spent its CPU time as follows.
 
 | Part | Make target | CPU time |
 |---|---|---|
@@ -209,20 +222,9 @@ The same run spent its CPU time as follows.
 | 30 mutant runs and 7 unmutated runs | `make mutants` | 236 s |
 | Lint, elab and formal | `make lint`, `make elab`, `make formal` | 129 s |
 
-The ingress testbench is the largest single cost. Each of its planted faults
-repeats the Verilator translation of the testbench, which took 107 to 197
-CPU seconds per row, because its 0.9 MB of source becomes 75 MB of C++ in 54
-files. The largest of these files hold the test sequence, in which Verilator
-expands each call of `make_tlp` in line. Row M11 also changes most of those
-files, and its build took 482 s.
-
-Three changes to the build flow cut the CPU time without dropping a check.
-Their effect was measured per build, as below, because the machine load
-changes CPU figures by up to a third. Lint, elab and formal, which did not
-change, took 50, 57 and 57 s of CPU time at commit c0bb01a on six shared
-cores and 43, 47 and 39 s in the two-core run. The run of commit c0bb01a
-ended during `make test`, for a reason that was not found, so the test and
-planted-fault phases have no figure from before the changes.
+The changes to the build flow were measured one build at a time, as below,
+because the load of the shared machine changes CPU figures by up to a third.
+Figures in one row were taken one after the other under the same load.
 
 | Item | Before | After | How it was measured |
 |---|---|---|---|
@@ -230,11 +232,34 @@ planted-fault phases have no figure from before the changes.
 | Cold build of `tb_storage` | 681 s | 365 s | the cold build above on a loaded machine, and the two-core run |
 | cocotb build and run, accelerator top | 386 s | 175 s | `make test` at commit c0bb01a, and the two-core run |
 | Unmutated unit builds in `make mutants` | about 215 s, estimated | 1 s | the Verilator translations of the 8 unit testbenches took 193 s in the two-core run, and a repeated build of the config unit from a warm cache took 8 s, of which Verilator took 5 |
+| Cold build of `tb_storage` with coverage (`--coverage-line --coverage-user` and `scripts/coverage_main.cpp`) | 486 s without coverage | 685 s | two builds one after the other, without a compiler cache, `-j 2`, on six shared cores at a load average of 14 to 24 (833 s and 1,640 s of wall time) |
+| cocotb storage top with only the top module public (`--no-public-flat-rw --public-depth 1`), not adopted | 223 s build, 54 s run | 257 s build, 29 s run | cold builds without a compiler cache on six shared cores at a load average of 14 to 24, the run measured again on its own |
+| Six storage top-level runs (`smoke`, `random`, `random_events`, `credit_wrap`, `config_regs`, `intx_aggregate`) with coverage | 71 s | 103 s | the plain runs on the cold build above, the runs with coverage in the clean-clone run below, both at a load average near 20 |
+| Planted-fault object folders on disk at once | all 30 | at most `$JOBS` | `make mutants`, from the pool it writes |
 
-With grouped class files, storage `smoke` seed 1 passed, and the two-core
-run passed every test not listed as failing. The cocotb builds now use the split
-output of the testbench builds, where Verilator had joined each top into two
-files compiled at `-Os`.
+A clean clone of commit 058ff0d was run with `bash .ci/run` and `JOBS=6` on
+six shared cores at a load average of 16 to 30, and it was stopped after 80
+minutes, in `make test`, because the load would not let it finish. All builds
+of the test phase but the egress unit testbench had finished, and 19 top-level
+runs had ended with status 0. The build folder, compiler cache included, peaked at 3.3 GB
+(sampled by `.ci/run`), of which the cache took 0.4 GB. Formal failed in that
+run because the bounded order-queue proof reached its wall-clock limit of 120 s
+under that load, where the whole phase took 28 and 33 s in the runs above. No planted-fault
+phase ran, so its peak is not measured. Before, all 30 object folders stayed
+until the end of the phase. From the unit testbench folders of that run (149 to
+395 MB) they come to about 7.1 GB, which with the test phase matches the 11 to
+12 GB reached when the disk filled. Now the phase adds at most `$JOBS` folders
+of at most 0.4 GB, less the precompiled headers of the top-level and cocotb
+builds that `.ci/run` deletes before it.
+
+The cocotb test uses only the switch ports, so a build that makes only the top
+module public was tried. It halved the run but made the build longer by about as
+much, so the cocotb flags were left unchanged. The coverage instrumentation
+added 199 CPU seconds (41 percent) to the storage build and 44 percent to the
+six runs. Applied to both builds and all top-level runs of the eight-core run,
+that is about 500 CPU seconds, or 12 percent of its test phase. It replaces the
+separate coverage builds and reruns of `make coverage` (about 2,000 CPU
+seconds), so coverage is collected in CI.
 
 ## Measured results
 
