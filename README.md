@@ -98,7 +98,7 @@ with its slang frontend, which the machine image provides.
 | `make mutants` | The planted faults of `dv/mutants.tsv`, each on a copy of the RTL |
 | `make model` | The Murphi models with rumur (Debian package `rumur`), outside CI |
 | `make synth` | Synthesis and timing of both builds with the OpenROAD flow for ASAP7, outside CI |
-| `make formal` | SymbiYosys proofs of the order queue and a buffer bank at small sizes (`formal/`) |
+| `make formal` | SymbiYosys proofs and bounded checks of the order queue, a buffer bank, the ingress credit manager and the egress scheduler at small sizes (`formal/`, with the checkers in `dv/sva/`) |
 | `make coverage` | Line, branch and cover-point coverage of the top-level tests of both builds (exclusions in `dv/coverage_exclusions.txt`) |
 
 `make test` and `make mutants` each write one makefile of builds and runs
@@ -274,7 +274,7 @@ seconds), so coverage is collected in CI.
 | Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 10 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds) | `make test` |
 | Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 61 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds) | `make test` |
 | Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues), in the two-core `bash .ci/run` above | `make mutants` |
-| Formal proofs of the order queue (FIFOs of 2) and one buffer bank (8 rows) | every property proved or bounded as documented | 4 proofs complete, the order queue with all three classes bounded at 8 cycles, in 38 s | `make formal` |
+| Formal checks at small sizes | every property proved or bounded as documented | 49 properties proved (order queue with FIFOs of 2, buffer bank of 8 rows), 162 bounded (order queue with all classes to depth 8, ingress credit manager to depth 6, egress scheduler to depth 8), 76 s wall and 82 s CPU on a loaded machine | `make formal` |
 | Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 293.6 ps, accelerator build 280.1 ps, 0 endpoints failing in either, measured on commit 908eb1d | `make synth` |
 | Slack of the loops named by the design review | at least 0 | scheduler 423.8 ps, bank allocation 359.3 ps, free bitmap 311.6 ps (storage); 399.6, 436.9 and 373.4 ps (accelerator), commit 908eb1d | `make synth` |
 | Cells and macros after synthesis | none given | storage 850,479 cells, 166,150 um2, 60 macros; accelerator 588,270 cells, 129,491 um2, 50 macros, commit 908eb1d | `make synth` |
@@ -303,7 +303,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Interrupts and configuration writes | weakness | The model applies a configuration write to the interrupt state (Interrupt Disable, MSI Enable, the event enables and INT_EN) from the cycle it sees the request, but the switch may apply it in any cycle up to its completion's sop. A link change or containment of the bridge in that interval can legally give MSI or INTx messages that the model does not accept. At a link-down that clears a port's device INTx on the wire of the bridge's own INTA and sets Data Link Layer State Changed with that INTA enabled, the switch may send nothing or a Deassert_INTx and Assert_INTx pair, and the model accepts only nothing. `intx_aggregate` keeps these cases apart. The specification lets a bridge event in that interval use either value, but the model does not yet accept both. |
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | `make coverage` | target missed, not in CI | The testbench and RTL contain no SystemVerilog cover points, so the cover-point part of the target is missed and `make coverage` ends with a failure, although lines and branches are above 90 percent (see measured results). The figures count the 16 known failing runs, which end at their failed check and still write their coverage. From an empty compiler cache each of the two coverage builds took 440 to 520 CPU seconds, and the runs took 1,112 CPU seconds (17 minutes with two jobs on a loaded machine). The target is not in CI. |
-| `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
+| `make formal` | partial | The ingress credit manager (depth 6) and the egress scheduler (depth 8) are bounded only, because k-induction of the credit manager gave no answer in 4 minutes. The credit counters do not wrap within that depth, and a planted fault in the credit manager's shrink step passes the depth-6 check, because a grow followed by a shrink needs about 9 cycles from reset. The scheduler bound covers one port source and the generator, not the weighted round robin between ports. Banks of 16 and 64 rows and the 1,024-line counter are not proved. The order queue's pop checks run in the proof only, because the queue cannot tell a drain of a closed port from a send; the scheduler's pick check covers every pick of an open port in simulation instead. |
 | Timing closure | check not complete | `make synth` meets 575 MHz at the slow corner in both builds, but after synthesis only. Placement, clock tree synthesis and routing are not part of the flow and have not been run. The worst hold slack before clock tree synthesis is -1.9 ps in both builds. |
 | CI time on eight cores | target missed | On eight cores `bash .ci/run` of commit 37124fc took 2,089 s for the whole run (15,276 s of CPU) and 685 s for lint, elab and test (test 634 s, planted faults 1,371 s), against 30 and 10 minutes. An earlier run of ece7c19, with a synthesis sharing the machine, took 1,839 s and 734 s but did not run two planted-fault rows. The egress unit testbench build (657 s of wall time) is the longest step of the test phase, and its six planted-fault rows cost about 6,000 s of CPU, because its test sequence compiles into four C++ files of 17 to 25 MB. Splitting that sequence into tasks that Verilator does not inline into one coroutine would cut both. |
 | CI time on two cores | target missed | On two cores `bash .ci/run` took 2,822 s for the whole run and 1,539 s for lint, elab and test, against 30 and 10 minutes. It used 5,433 CPU seconds. The largest costs are the 30 mutant builds (2,168 s, of which the 7 ingress rows took 1,482 s because each repeats a Verilator translation of the ingress testbench of 107 to 197 s) and the unit testbench builds of ingress (500 s) and egress (486 s). |
