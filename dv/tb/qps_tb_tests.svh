@@ -514,6 +514,14 @@ class qps_test_random_events extends qps_test_random;
         tlp = random_request(port);
         if ($urandom_range(1, 0) == 0) tlp.ftype = 5'b00011;
         else tlp.fmt = FMT_PREFIX;
+
+        // Cut the payload to the minimum non-posted data credits of the port. A reserved type
+        // with data counts as non-posted, and that allowance grows only while the partner has
+        // used half of it, so a longer TLP would wait for credits forever.
+        if (tlp.data_credits() > initial_data_credits(port, CLASS_NP)) begin
+          tlp.length = 10'(4 * initial_data_credits(port, CLASS_NP));
+          tlp.fill_payload(tlp.payload_dwords());
+        end
       end
       8: begin
         tlp = new_mem_read(64'h1000, 4, traffic.requester(port), traffic.tag(port));
