@@ -250,11 +250,11 @@ files compiled at `-Os`.
 | Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 61 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds) | `make test` |
 | Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues), in the two-core `bash .ci/run` above | `make mutants` |
 | Formal proofs of the order queue (FIFOs of 2) and one buffer bank (8 rows) | every property proved or bounded as documented | 4 proofs complete, the order queue with all three classes bounded at 8 cycles, in 38 s | `make formal` |
-| Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 262.6 ps, accelerator build 326.2 ps, 0 endpoints failing in either; measured on commit a2b3528, before the allocator's bank step changed from one to three banks a cycle | `make synth` |
-| Slack of the loops named by the design review | at least 0 | scheduler 505.2 ps, bank allocation 364.9 ps, free bitmap 281.2 ps (storage); 455.7, 455.5 and 350.1 ps (accelerator); measured on commit a2b3528, before the allocator's bank step changed from one to three banks a cycle | `make synth` |
-| Cells and macros after synthesis | none given | storage 852,336 cells, 166,204 um2, 60 macros; accelerator 586,897 cells, 129,431 um2, 50 macros; measured on commit a2b3528, before the allocator's bank step changed from one to three banks a cycle | `make synth` |
-| Flip-flop bits outside the macros | none given | storage 120,712, accelerator 81,337; measured on commit a2b3528, before the allocator's bank step changed from one to three banks a cycle | `make synth` |
-| Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains; measured on commit a2b3528, before the allocator's bank step changed from one to three banks a cycle | `make synth` |
+| Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 293.6 ps, accelerator build 280.1 ps, 0 endpoints failing in either, measured on commit 908eb1d | `make synth` |
+| Slack of the loops named by the design review | at least 0 | scheduler 423.8 ps, bank allocation 359.3 ps, free bitmap 311.6 ps (storage); 399.6, 436.9 and 373.4 ps (accelerator), commit 908eb1d | `make synth` |
+| Cells and macros after synthesis | none given | storage 850,479 cells, 166,150 um2, 60 macros; accelerator 588,270 cells, 129,491 um2, 50 macros, commit 908eb1d | `make synth` |
+| Flip-flop bits outside the macros | none given | storage 120,712, accelerator 81,337, commit 908eb1d | `make synth` |
+| Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains, commit 908eb1d | `make synth` |
 | Line and branch coverage of the top-level tests of both builds, no exclusions | 90 percent of lines and of branches, and the test plan's cover points | 95.1 percent of lines (2,820 of 2,966), 91.3 percent of branches (3,613 of 3,956), no cover points | `make coverage` |
 | `bash .ci/run`, 2 cores, empty compiler cache, commit dee2427 | 30 minutes for the whole run, 10 for lint, test and elab | 2,822 s for the whole run, 1,539 s for lint, elab and test | `bash .ci/run` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
@@ -269,16 +269,17 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Item | Kind | Reason |
 |---|---|---|
 | Egress start after a bad release | not reproduced | On an earlier tree, seed 1 of the egress unit testbench of that time showed the storage upstream egress present the sop of TLP 919 as a new beat one cycle after it had released that TLP as bad. That run was not replayed, so its cause is not known. In the current fetch stage a TLP starts only while the registered tail state of its context is open or good and the context is not done. A bad release reads the same registered state and marks the context done, and the tail state of a context never leaves a final value, so a released context cannot start. The egress unit testbench checks every sop against the releases, and its head window turns the tails of short TLPs bad 0 to 8 cycles after the egress reads their header. Before the unwind and reset changes, seeds 1 to 60 of the egress unit testbench found no such start (seed 31 failed on the drain only). With them and the head window, seeds 1 to 21, 23, 25, 27, 29 and 31 found none either. Per egress and seed the window turned 159 to 476 tails bad after the header read, and 5 to 34 of those TLPs had already sent their sop and were ended with a nullified eop. |
-| Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP whose eop is already in the ingress pipeline at its sop takes no entry, but longer ones (six beats or more) hold an entry until the store has read their line list. The store fetches the next entry to dispose of while it frees the lines of the last one, so it keeps up with a run of such TLPs as long as its header read port is not contended. The ingress unit testbench holds every posted header credit but one, sends 12 nullified posted writes of six or seven beats, and then sends a write on the last credit. On seeds 1 to 3, for all three ingress configurations, the class reaches all of its entries (header credits plus the two spares) at the peak, and the last write is stored and delivered. With the former slow disposal, which held an entry until its last line was freed, the same run on seeds 1 and 2 trips the ingress assertion that a class holds no more entries than its credits in use plus the spares, in the storage upstream ingress. The rate is not proved. Egress readers share the read port through a round-robin arbiter, and an x8 nullified TLP can hold as many lines as beats, so a run that meets heavy reader traffic could still fall behind and drop a TLP within credits as OVERFLOW (found by reasoning, not seen in a test). |
+| Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP of six beats or more holds an entry until the store has read its line list. The store's disposal read now wins the header read port in the cycle it asks, and the store disposes of entries with a nullified tail ahead of counted ones. Before that change, the top-level test `nullify_spares` lost the write on the last posted credit as OVERFLOW in the storage build, in its round of six-beat nullified writes from the upstream port with a broadcast message after each, and the ingress assertion that a class holds no more entries than its credits in use plus the spares stayed silent. With the change the storage run passes on seed 1. The accelerator run fails in another round (see the next line). The rate is still not proved. Behind a run of six-beat nullified TLPs every entry must be freed within 12 cycles of its eop in stage 5 (see the microarchitecture document, Spare entries). A taken-back entry is freed after 9 or 10 cycles, but an entry that an egress has started waits 3 to 6 cycles more for the release, and a fetch already in progress can add 3 cycles, so such a run could still drop a TLP within credits as OVERFLOW (found by reasoning, not seen in a test). The ingress unit testbench holds every posted header credit but one, sends 12 nullified posted writes of six or seven beats, and then sends a write on the last credit, and it passes on seeds 1 to 3. |
+| `nullify_spares`, accelerator build, seed 1 | failing test | In the round of seven-beat nullified writes from port 0 toward port 2, sent while port 1 sends single-beat peer writes to port 2, egress 2 stops transmitting at cycle 5249 with 12 of the 32 queued peer writes sent. No port delivers a TLP afterwards, and at cycle 10511 the port 0 ingress assertion finds class P holding more entries than its credits in use plus the spares. Nullified entries still held by egress 2 as their reader would explain the assertion, but that has not been traced. The same run fails in the same way with the header store as it was before its disposal read got priority, so the store change did not cause it. The cause of the egress stop has not been found. The round with six-beat writes passes. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
 | Log FIFO after a port closes | weakness | The switch writes the PORT_CLOSED records of a closing port in an order the specification leaves open, so the model stops comparing a log's FIFO registers once two different records may have landed in either order. The record counters are still compared. |
-| Configuration write under traffic | weakness | The model accepts either value for a TLP received between a configuration write and its completion only when both values forward it, so `bus_reprogram` moves windows and bus ranges only between ports, and `random_events` reprograms them only once traffic has settled. |
-| Interrupts and configuration writes | weakness | The model applies a configuration write to the interrupt state from the cycle its request is received, and clears a port's INTx wires from its Link Disable or Secondary Bus Reset write on. A link event between such a write and its completion, or a wire of a port that loses its devices' INTx at Link Disable and gains its bridge's own INTA from the link change, can legally give messages the model does not accept, so `intx_aggregate` keeps those cases apart. The specification does not say whether Link Disable clears the wires when the write takes effect or when the link goes down. |
+| Configuration write under traffic | weakness | For memory requests and completions received between a configuration write and its completion, the model accepts every outcome that the registers before and after each write in flight give (another port, a UR or CA answer, or a drop with its record), and `bus_reprogram` moves windows and bus ranges between ports and to nowhere under traffic. Messages and configuration requests are still routed with the registers the model holds when it sees their eop, and the receive checks (Max_Payload_Size) use the value in force at the eop. An outcome left open expects no error message for its error kind, and a poisoned TLP left open counts its POISONED record even when it is dropped. `random_events` still reprograms only once traffic has settled. |
+| Interrupts and configuration writes | weakness | The model applies a configuration write to the interrupt state (Interrupt Disable, MSI Enable, the event enables and INT_EN) from the cycle it sees the request, but the switch may apply it in any cycle up to its completion's sop. A link change or containment of the bridge in that interval can legally give MSI or INTx messages that the model does not accept. At a link-down that clears a port's device INTx on the wire of the bridge's own INTA and sets Data Link Layer State Changed with that INTA enabled, the switch may send nothing or a Deassert_INTx and Assert_INTx pair, and the model accepts only nothing. `intx_aggregate` keeps these cases apart. The specification lets a bridge event in that interval use either value, but the model does not yet accept both. |
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | `make coverage` | target missed, not in CI | The testbench and RTL contain no SystemVerilog cover points, so the cover-point part of the target is missed and `make coverage` ends with a failure, although lines and branches are above 90 percent (see measured results). The figures count the 16 known failing runs, which end at their failed check and still write their coverage. From an empty compiler cache each of the two coverage builds took 440 to 520 CPU seconds, and the runs took 1,112 CPU seconds (17 minutes with two jobs on a loaded machine). The target is not in CI. |
 | `make formal` | partial | The order queue with all three classes is checked by BMC to 8 cycles only, a 64-row bank and the 1,024-line counter are not proved, and the scheduler's pick bound and the credit counters have no proof. The simulation twins of the order-queue properties are in no file list, because their first run in the unit testbench tripped on the drain of a closed port. |
-| Timing closure | check not complete | `make synth` meets 575 MHz at the slow corner in both builds, but after synthesis only. Placement, clock tree synthesis and routing are not part of the flow and have not been run. The worst hold slack before clock tree synthesis is -2.0 ps (storage) and -1.9 ps (accelerator). The synthesis ran on the RTL before the allocator bank step changed from one to three banks a cycle, a change of one constant in the bank pointer update, which has not been synthesized. |
+| Timing closure | check not complete | `make synth` meets 575 MHz at the slow corner in both builds, but after synthesis only. Placement, clock tree synthesis and routing are not part of the flow and have not been run. The worst hold slack before clock tree synthesis is -1.9 ps in both builds. |
 | CI time on eight cores | target missed | On eight cores `bash .ci/run` of commit 37124fc took 2,089 s for the whole run (15,276 s of CPU) and 685 s for lint, elab and test (test 634 s, planted faults 1,371 s), against 30 and 10 minutes. An earlier run of ece7c19, with a synthesis sharing the machine, took 1,839 s and 734 s but did not run two planted-fault rows. The egress unit testbench build (657 s of wall time) is the longest step of the test phase, and its six planted-fault rows cost about 6,000 s of CPU, because its test sequence compiles into four C++ files of 17 to 25 MB. Splitting that sequence into tasks that Verilator does not inline into one coroutine would cut both. |
 | CI time on two cores | target missed | On two cores `bash .ci/run` took 2,822 s for the whole run and 1,539 s for lint, elab and test, against 30 and 10 minutes. It used 5,433 CPU seconds. The largest costs are the 30 mutant builds (2,168 s, of which the 7 ingress rows took 1,482 s because each repeats a Verilator translation of the ingress testbench of 107 to 197 s) and the unit testbench builds of ingress (500 s) and egress (486 s). |
 | Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The egress unit testbench showed this on seed 31, where its sources refilled every header-store entry they got back while the storage upstream port was closed, and the port had not drained 5,000 cycles after the close. Its sources now stop 1,000 cycles after a close, and a full close window checks the containment bound for the requests queued at the close instead. The interface specification (Containment) states this rule, so the RTL meets it, and a bound on the wait would need a change to the specification. The top-level model accepts both outcomes for a TLP toward a port near its link-up, in a window it derives from the TLP's sop and the TLPs it saw routed toward the closed port (see the verification document). The window rests on a routing time of at most 32 cycles after the sop, which the specification does not state, and a broadcast near a link-up is not given both outcomes, because the random tests send none. |
