@@ -301,6 +301,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Log FIFO after a port closes | weakness | The switch writes the PORT_CLOSED records of a closing port in an order the specification leaves open, so the model stops comparing a log's FIFO registers once two different records may have landed in either order. The record counters are still compared. |
 | Configuration write under traffic | weakness | For memory requests and completions received between a configuration write and its completion, the model accepts every outcome that the registers before and after each write in flight give (another port, a UR or CA answer, or a drop with its record), and `bus_reprogram` moves windows and bus ranges between ports and to nowhere under traffic. Messages and configuration requests are still routed with the registers the model holds when it sees their eop, and the receive checks (Max_Payload_Size) use the value in force at the eop. An outcome left open expects no error message for its error kind, and a poisoned TLP left open counts its POISONED record even when it is dropped. `random_events` still reprograms only once traffic has settled. |
 | Interrupts and configuration writes | weakness | The model applies a configuration write to the interrupt state (Interrupt Disable, MSI Enable, the event enables and INT_EN) from the cycle it sees the request, but the switch may apply it in any cycle up to its completion's sop. A link change or containment of the bridge in that interval can legally give MSI or INTx messages that the model does not accept. At a link-down that clears a port's device INTx on the wire of the bridge's own INTA and sets Data Link Layer State Changed with that INTA enabled, the switch may send nothing or a Deassert_INTx and Assert_INTx pair, and the model accepts only nothing. `intx_aggregate` keeps these cases apart. The specification lets a bridge event in that interval use either value, but the model does not yet accept both. |
+| Progress check of the random tests | weakness | The progress check of `random_events` counts a transmit beat on any port as progress, so a port whose receive queue never gets credits while other ports keep moving is not flagged by it. The accelerator run on seed 4 showed this before a testbench fault in its reserved-type requests was fixed: it failed only through the "traffic did not settle" checks and then the wall-clock limit of the runner, not through the cycle watchdog. |
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | `make coverage` | target missed, not in CI | The testbench and RTL contain no SystemVerilog cover points, so the cover-point part of the target is missed and `make coverage` ends with a failure, although lines and branches are above 90 percent (see measured results). The figures count the 16 known failing runs, which end at their failed check and still write their coverage. From an empty compiler cache each of the two coverage builds took 440 to 520 CPU seconds, and the runs took 1,112 CPU seconds (17 minutes with two jobs on a loaded machine). The target is not in CI. |
 | `make formal` | partial | The ingress credit manager (depth 6) and the egress scheduler (depth 8) are bounded only, because k-induction of the credit manager gave no answer in 4 minutes. The credit counters do not wrap within that depth, and a planted fault in the credit manager's shrink step passes the depth-6 check, because a grow followed by a shrink needs about 9 cycles from reset. The scheduler bound covers one port source and the generator, not the weighted round robin between ports. Banks of 16 and 64 rows and the 1,024-line counter are not proved. The order queue's pop checks run in the proof only, because the queue cannot tell a drain of a closed port from a send; the scheduler's pick check covers every pick of an open port in simulation instead. |
