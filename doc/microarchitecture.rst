@@ -257,14 +257,16 @@ gaps is therefore never stored.
 
 A longer nullified TLP holds its entry only until the store has read the
 entry's line list. The slow disposal has two stages. The fetch stage picks a
-ready entry, reads it, captures the line list and frees the entry, and the
+ready entry, reads it, frees the entry and captures the line list, and the
 drain stage frees the remaining lines at one per cycle and then returns the
 credits. The fetch takes an uncounted entry (one with a nullified tail) ahead
 of the counted ones, and otherwise the lowest ready entry. Its read wins the
 read port in the cycle it asks, so every fetch takes exactly four cycles:
 the pick, the read and the two cycles of read latency, with the capture in
-the last. The fetch of the next entry overlaps the line frees of the last
-one.
+the last. The entry is freed in the cycle of its read, because the read data
+and the entry state that the disposal needs are held from then on, so a new
+TLP can take the entry while the read is still in flight. The fetch of the
+next entry overlaps the line frees of the last one.
 
 Spare entries
 ~~~~~~~~~~~~~
@@ -277,13 +279,13 @@ because such a TLP has given back its entry but not yet its credit.
 The worst case is a partner that holds every header credit of the class but
 one, sends nullified TLPs of six beats back to back, and then a TLP on its
 last credit. At that sop the third nullified TLP back ended 13 cycles
-earlier, so the store must capture its entry within 12 cycles of its eop in
+earlier, so the store must free its entry within 12 cycles of its eop in
 stage 5. The tail becomes final 4 or 5 cycles after the eop, when the last
-line write has been reported. A taken-back entry is captured 5 cycles after
-that (the take-back answer, the pick, the read and two cycles of read
-latency), so 9 or 10 cycles after the eop. An entry that an egress has
-started is ready only when the egress has released it, which takes 3 to 6
-cycles more, and a fetch in progress can delay any pick by 3 cycles.
+line write has been reported. A taken-back entry is freed 3 cycles after that
+(the take-back answer, the pick and the read), so 7 or 8 cycles after the
+eop. An entry that an egress has started is ready only when the egress has
+released it, which takes 3 to 6 cycles more, and a fetch in progress can
+delay any pick by 3 cycles.
 
 The drain never holds back the fetch in such a run. An x8 TLP leaves at most
 one line per beat to free and an x4 TLP one line per two beats, so the drain
@@ -291,10 +293,19 @@ has freed a TLP's lines before the next nullified TLP is ready. A counted
 entry delays an uncounted one by at most the fetch in progress, and a counted
 TLP that waits in the fetch or drain stage has freed its entry.
 
-The bound therefore holds for taken-back runs while no other fetch is in
-progress, but the other two cases can exceed the 12 cycles. These runs are in
-the top-level test ``nullify_spares`` with every posted credit but one held
-and reader traffic on the same store (see the known issues of the README).
+The bound therefore holds for taken-back runs, which are freed within 11
+cycles even behind a fetch in progress. An entry that an egress has started
+can take up to 17 cycles, which exceeds the 12 cycles of a six-beat run and
+the 14 cycles of a seven-beat run. The egress learns a nullified tail from
+its header read when the read is granted after the cycle in which the tail
+became final, and a delivery in the same cycle delays its release by one
+cycle. These runs are in the top-level test ``nullify_spares`` with every
+posted credit but one held and reader traffic on the same store (see the
+known issues of the README). Its accelerator round of seven-beat writes
+from port 0 toward port 2 beside single-beat peer writes from port 1 ran out
+of entries while a slow disposal freed its entry only at the capture, two
+cycles after the read. It passes with the entry freed at the read, but the
+bound is not proved for started entries.
 
 Containment on a receive trigger
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

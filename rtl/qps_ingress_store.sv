@@ -315,10 +315,13 @@ module qps_ingress_store
   end
 
   // Slow disposal, fetch stage: read the entry and capture what its disposal needs
-  // The entry is freed as soon as it is captured, and its credits are returned by the drain
-  // stage. A run of nullified TLPs therefore holds entries only until they are read, and the
-  // fetch of the next entry overlaps the line frees of the last one.
+  // The entry is freed in the cycle of its read, since the RAM data and the entry state are held
+  // from then on, and its credits are returned by the drain stage. A run of nullified TLPs
+  // therefore holds entries only until they are read, and the fetch of the next entry overlaps
+  // the line frees of the last one.
+  logic slow_grant;
   logic slow_capture;
+  logic fetched_converted;
   logic [QPS_PORT_W-1:0] abandon_port[NENT];
   logic fetched_full;
   logic [QPS_LCOUNT_W-1:0] fetched_next;
@@ -331,6 +334,7 @@ module qps_ingress_store
   qps_class_e fetched_cls;
   logic [QPS_DCRED_W-1:0] fetched_credits;
 
+  assign slow_grant = arb_grant[DISPOSER];
   assign slow_capture = slow_state == SLOW_WAIT && slow_rsp;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -356,18 +360,22 @@ module qps_ingress_store
     end
   end
 
+  // Copy the entry state at the read, because the entry is free from the next cycle
   always_ff @(posedge clk) begin
-    if (slow_capture) begin
+    if (slow_grant) begin
       fetched_next <= freed[ADDR_W'(slow_cur)];
       fetched_count <= line_count[ADDR_W'(slow_cur)];
       fetched_log <= abandoned[ADDR_W'(slow_cur)] && good[ADDR_W'(slow_cur)];
       fetched_port <= abandon_port[ADDR_W'(slow_cur)];
-      fetched_hdr <= hdr_rd_rsp.hdr.hdr;
-      fetched_hdr[0] <= hdr_rd_rsp.hdr.hdr[0] | converted[ADDR_W'(slow_cur)];
-      fetched_lines <= hdr_rd_rsp.lines.lines;
+      fetched_converted <= converted[ADDR_W'(slow_cur)];
       fetched_counted <= counted[ADDR_W'(slow_cur)];
       fetched_cls <= entry_class(slow_cur);
       fetched_credits <= credits[ADDR_W'(slow_cur)];
+    end
+    if (slow_capture) begin
+      fetched_hdr <= hdr_rd_rsp.hdr.hdr;
+      fetched_hdr[0] <= hdr_rd_rsp.hdr.hdr[0] | fetched_converted;
+      fetched_lines <= hdr_rd_rsp.lines.lines;
     end
   end
 
@@ -543,7 +551,7 @@ module qps_ingress_store
               || (slow_pick && slow_entry == QPS_ENTRY_W'(e)))
             disposing[e] <= 1'b1;
           if ((fast_q && fast_q_entry == QPS_ENTRY_W'(e))
-              || (slow_capture && slow_cur == QPS_ENTRY_W'(e))) begin
+              || (slow_grant && slow_cur == QPS_ENTRY_W'(e))) begin
             free_map[e]  <= 1'b1;
             tail_done[e] <= 1'b0;
             disposing[e] <= 1'b0;
@@ -581,7 +589,7 @@ module qps_ingress_store
   assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> alloc_ok)
   else $error("qps_ingress_store: allocation without a free entry");
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(fast_q && slow_capture && fast_q_entry == slow_cur))
+      !(fast_q && slow_grant && fast_q_entry == slow_cur))
   else $error("qps_ingress_store: entry disposed twice");
   assert property (@(posedge clk) disable iff (!rst_n) slow_capture |-> !fetched_full)
   else $error("qps_ingress_store: slow fetch captured over a held entry");
