@@ -294,8 +294,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Item | Kind | Reason |
 |---|---|---|
 | Egress start after a bad release | not reproduced | On an earlier tree, seed 1 of the egress unit testbench of that time showed the storage upstream egress present the sop of TLP 919 as a new beat one cycle after it had released that TLP as bad. That run was not replayed, so its cause is not known. In the current fetch stage a TLP starts only while the registered tail state of its context is open or good and the context is not done. A bad release reads the same registered state and marks the context done, and the tail state of a context never leaves a final value, so a released context cannot start. The egress unit testbench checks every sop against the releases, and its head window turns the tails of short TLPs bad 0 to 8 cycles after the egress reads their header. Before the unwind and reset changes, seeds 1 to 60 of the egress unit testbench found no such start (seed 31 failed on the drain only). With them and the head window, seeds 1 to 21, 23, 25, 27, 29 and 31 found none either. Per egress and seed the window turned 159 to 476 tails bad after the header read, and 5 to 34 of those TLPs had already sent their sop and were ended with a nullified eop. |
-| Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP of six beats or more holds an entry until the store has read its line list. The store's disposal read now wins the header read port in the cycle it asks, and the store disposes of entries with a nullified tail ahead of counted ones. Before that change, the top-level test `nullify_spares` lost the write on the last posted credit as OVERFLOW in the storage build, in its round of six-beat nullified writes from the upstream port with a broadcast message after each, and the ingress assertion that a class holds no more entries than its credits in use plus the spares stayed silent. With the change the storage run passes on seed 1. The accelerator run fails in another round (see the next line). The rate is still not proved. Behind a run of six-beat nullified TLPs every entry must be freed within 12 cycles of its eop in stage 5 (see the microarchitecture document, Spare entries). A taken-back entry is freed after 9 or 10 cycles, but an entry that an egress has started waits 3 to 6 cycles more for the release, and a fetch already in progress can add 3 cycles, so such a run could still drop a TLP within credits as OVERFLOW (found by reasoning, not seen in a test). The ingress unit testbench holds every posted header credit but one, sends 12 nullified posted writes of six or seven beats, and then sends a write on the last credit, and it passes on seeds 1 to 3. |
-| `nullify_spares`, accelerator build, seed 1 | failing test | In the round of seven-beat nullified writes from port 0 toward port 2, sent while port 1 sends single-beat peer writes to port 2, egress 2 stops transmitting at cycle 5249 with 12 of the 32 queued peer writes sent. No port delivers a TLP afterwards, and at cycle 10511 the port 0 ingress assertion finds class P holding more entries than its credits in use plus the spares. Nullified entries still held by egress 2 as their reader would explain the assertion, but that has not been traced. The same run fails in the same way with the header store as it was before its disposal read got priority, so the store change did not cause it. The cause of the egress stop has not been found. The round with six-beat writes passes. |
+| Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP of six beats or more holds an entry until the store has read its line list. The store's disposal read now wins the header read port in the cycle it asks, and the store disposes of entries with a nullified tail ahead of counted ones. Before that change, the top-level test `nullify_spares` lost the write on the last posted credit as OVERFLOW in the storage build, in its round of six-beat nullified writes from the upstream port with a broadcast message after each, and the ingress assertion that a class holds no more entries than its credits in use plus the spares stayed silent. With the change the storage run passes. The rate is still not proved. Behind a run of six-beat nullified TLPs every entry must be freed within 12 cycles of its eop in stage 5 (see the microarchitecture document, Spare entries). A slow disposal now frees the entry at its read, two cycles before it captures the line list. A taken-back entry is freed 7 or 8 cycles after its eop, and within 11 behind a fetch in progress. An entry that an egress started before its nullified tail waits 3 to 6 cycles more for the release, and a fetch in progress can add 3, so it can take up to 17 cycles against 12 for six-beat runs and 14 for seven-beat runs. The accelerator round of seven-beat writes from port 0 toward port 2 beside single-beat peer writes from port 1 missed the bound by two cycles on seeds 1 to 3 while the entry was freed at the capture (the ingress assertion fired in cycle 5255), and it passes now with no margin in those traces, but the bound for started entries is not proved. The ingress unit testbench holds every posted header credit but one, sends 12 nullified posted writes of six or seven beats, and then sends a write on the last credit, and it passes on seeds 1 to 3. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
 | Log FIFO after a port closes | weakness | The switch writes the PORT_CLOSED records of a closing port in an order the specification leaves open, so the model stops comparing a log's FIFO registers once two different records may have landed in either order. The record counters are still compared. |
