@@ -32,5 +32,6 @@ package qps_tb_pkg;
   `include "qps_tb_directed.svh"
   `include "qps_tb_contain_tests.svh"
   `include "qps_tb_config_tests.svh"
+  `include "qps_tb_error_tests.svh"
 
 endpackage

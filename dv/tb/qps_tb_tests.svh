@@ -1,5 +1,6 @@
 // Traffic generation, tests and their registry
 typedef class qps_directed_registry;
+typedef class qps_test_error_messages;
 
 // Per-test traffic knobs, randomized once because the solver is slow
 class qps_traffic_profile;
@@ -1358,6 +1359,10 @@ class qps_test_registry;
       end
       "reset": begin
         qps_test_reset selected = new();
+        test = selected;
+      end
+      "error_messages": begin
+        qps_test_error_messages selected = new();
         test = selected;
       end
       default: begin
