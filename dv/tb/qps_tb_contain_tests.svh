@@ -998,28 +998,61 @@ class qps_test_link_down_cut_through extends qps_contain_test;
     if (port == 0 && tlp.is_mem_write() && tlp.address[15:12] == 4'h7) host_writes++;
   endfunction
 
-  // A drive's write to the host fails after some of its beats
-  task drive_to_host(int port, int gap, int beats_before);
+  // A drive's link fails after port 0 has started sending its write to the host
+  task drive_to_host(int port, int gap);
     qps_rx_item item;
     int nullified_before = env.dll[0].tx.nullified_count;
     int writes_before = host_writes;
     int waited = 0;
+    int beats_in;
+    int nullified;
+    bit started = 1'b0;
     longint trigger;
-    item = send(port, new_mem_write(qps_address_map::host_address(7) + 64'(512 * port), 512,
-                                    device(port)), gap);
-    while ((env.dll[port].rx.current != item || env.dll[port].rx.beat_index < beats_before) &&
-           waited < 5000) begin
+    longint seen;
+    bit [31:0] value;
+    item = new(new_mem_write(qps_address_map::host_address(7) + 64'(512 * port), 512,
+                             device(port)));
+    item.gap_percent = gap;
+
+    // Hold the last beat below the RX gap limit, because a drive sending at its own rate finishes
+    // before port 0 starts the write
+    item.stall_before_last = 48;
+    env.send_item(port, item);
+
+    // Wait for the sop on port 0 while the drive is still sending the write
+    while (!started && !item.sent && waited < 20000) begin
       env.wait_cycles(1);
       waited++;
+      started = item.start_cycle > 0 && env.dll[0].tx.in_frame &&
+          env.dll[0].tx.frame_sop_cycle >= item.start_cycle && env.dll[port].rx.current == item;
     end
+    beats_in = env.dll[port].rx.beat_index;
+    check(started, $sformatf(
+          "port %0d: port 0 had not started the write when its tail was sent", port));
+    note($sformatf("port %0d to port 0: link-down after %0d beats, port 0 started at cycle %0d",
+                   port, beats_in, env.dll[0].tx.frame_sop_cycle));
     env.dll[port].enable_link = 1'b0;
     wait_contained(port, trigger);
+    seen = trigger + 1;
+
+    // Check the ending on port 0 and the containment state before the release
     settle();
-    note($sformatf("port %0d to port 0: %0d nullified beats at port 0", port,
-                   env.dll[0].tx.nullified_count - nullified_before));
+    nullified = env.dll[0].tx.nullified_count - nullified_before;
+    note($sformatf("port %0d to port 0: %0d nullified beats at port 0, last %0d cycles after the trigger",
+                   port, nullified, last_nullify[0] - seen));
     check(host_writes == writes_before, $sformatf(
           "port %0d: a write cut off by its link-down reached the host", port));
-    check(env.dll[0].tx.nullified_count - nullified_before <= 1, "more than one nullified ending");
+    check(nullified == 1, $sformatf(
+          "port %0d: %0d nullified endings at port 0, expected 1", port, nullified));
+    check(last_nullify[0] >= seen && last_nullify[0] - seen <= 16, $sformatf(
+          "port %0d: the nullified eop at port 0 came %0d cycles after the trigger", port,
+          last_nullify[0] - seen));
+    read_bridge(port, REG_CTN_STS, value);
+    check(value[0] && value[5:1] == 5'b00001, $sformatf(
+          "port %0d: containment status %03h, expected CONTAINED by surprise link-down", port,
+          value[9:0]));
+    read_bridge(port, REG_ERR_STS, value);
+    check(value[KIND_SURPRISE_DOWN], $sformatf("port %0d: SURPRISE_DOWN is clear", port));
     release_port(port);
   endtask
 
@@ -1048,12 +1081,11 @@ class qps_test_link_down_cut_through extends qps_contain_test;
     exercise(1, 8'h40);
 
     // Drive to host, at full rate and from a drive trained at Gen1
-    note($sformatf("port 1 to port 0: link-down after %0d of %0d beats", beats / 2, beats));
-    drive_to_host(1, 30, beats / 2);
+    note($sformatf("port 1 to port 0: link-down mid-write, %0d beats", beats));
+    drive_to_host(1, 30);
     exercise(1, 8'h48);
-    note($sformatf("port %0d at Gen1 to port 0: link-down after %0d of %0d beats", slow, beats / 2,
-                   beats));
-    drive_to_host(slow, 80, beats / 2);
+    note($sformatf("port %0d at Gen1 to port 0: link-down mid-write, %0d beats", slow, beats));
+    drive_to_host(slow, 80);
     exercise(slow, 8'h50);
     check_buffer(1'b1, "after the cut-through link-downs");
   endtask
