@@ -128,6 +128,19 @@ later of the last accepted beat and the sop of the oldest waiting request to
 32 cycles after it, so its bounds are checked from the last cycle of the
 window.
 
+``link_down_cut_through`` takes a link down in the middle of a 512-byte
+write, in both directions. Toward a drive, the drive's link goes down once
+the switch has sent it a beat of the write. From a drive, the test waits
+until port 0 has sent the sop of the write while the drive is still sending
+it, then takes the drive's link down. This is done for a drive at Gen5 with
+30% receive gaps and for a drive trained at Gen1 with 80% gaps, so that the
+write starts cut-through at port 0 before its tail arrives. The test fails if
+the tail is sent before port 0 starts. It then requires exactly one nullified
+eop at port 0 within 16 cycles of the trigger, no copy of the write at the
+host, CONTAINED with the surprise link-down TRIGGER bit alone, and the
+SURPRISE_DOWN error kind. The reference model checks the CONTAINED record of
+the write and every other register and TLP.
+
 ``two_triggers_one_cycle`` places a second trigger of port 1 at every cycle
 of that window. In each round two reads of the root complex reach the drive,
 two more wait for non-posted credits, and the stall timer runs out with a
@@ -167,6 +180,43 @@ or ``+sweep=surprise``, ``+sweep_from=N`` and ``+sweep_to=N``. The test stops
 sweeping after a round that leaves a TLP that the model expects undelivered,
 such as a register read that disagreed with the model, because every later
 settle would then wait for its full limit.
+
+Error signalling tests
+----------------------
+
+``error_messages`` checks the error kinds, their messages and the messages
+of the drives. It clears every containment trigger enable of the downstream
+bridges, so that the ports stay open, and causes five kinds at the upstream
+bridge and at bridges 1 and 2: a malformed write (one dword beyond its
+Length), a receiver overflow (a read past the non-posted header credits
+while the egress its reads wait for is stalled), a posted write that nothing
+claims, a completion whose Requester ID routes nowhere, and a poisoned
+write. QPS_ERR_SEV is set away from its reset value (0x61E4 upstream and
+0x6D49 downstream) so that every bridge maps these kinds onto all three
+severities. The test runs these rounds:
+
+#. Reporting off. Error status and Device Status bits are set, and no error
+   message is sent.
+#. Correctable, Non-Fatal, Fatal and Unsupported Request Reporting Enable
+   set, one kind masked per bridge, and every error caused twice. Exactly one
+   message is sent per unmasked kind.
+#. Error status cleared, every error caused once more. Each unmasked kind
+   sends its message again.
+#. Device Control enables clear except Unsupported Request Reporting Enable,
+   and SERR# Enable set in Command. Only ERR_NONFATAL and ERR_FATAL are
+   sent, and Signaled System Error is set in the bridges that sent them.
+#. SERR# Enable set in Bridge Control of bridge 1 and clear in bridge 2.
+   Drives 1 and 2 each send ERR_COR, ERR_NONFATAL and ERR_FATAL. The three
+   messages of drive 1 leave on port 0, those of drive 2 are dropped with
+   ERROR_MSG records, and both bridges set Received System Error. After
+   Received System Error is cleared, an ERR_COR alone leaves it clear.
+
+The test keeps its own account of the status bits, masks, severities and
+enables it has written, and from it counts the messages it expects per
+Requester ID and code. It compares that count with the error messages seen
+at port 0 and with QPS_ERR_STS, Device Status and Signaled System Error read
+back after each round. The reference model predicts the same messages,
+records and registers independently and checks them as in every other test.
 
 Ordering cover points
 ---------------------
