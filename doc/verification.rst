@@ -78,8 +78,8 @@ a receiver overflow, a surprise link-down, a poisoned write on an armed port,
 an egress stall, Secondary Bus Reset, Link Disable, a move of a port's bus
 numbers or memory window, rst_n and an upstream link-down. A contained port is
 released after the event. Bus numbers and windows are moved only once no
-delivery is owed, because the model accepts both values of a write in flight
-only when both forward the TLP. After the drain, both tests read every record
+delivery is owed, so the random tests do not reprogram under traffic (see
+``bus_reprogram`` below). After the drain, both tests read every record
 counter, QPS_LOG_CTL, QPS_LOG_FULL_DROPS and QPS_LOG_INFO of every bridge, and
 QPS_BUF_STATUS. A ``random_events`` run in which no beat moves for 100,000
 cycles while deliveries are owed fails at once.
@@ -114,6 +114,34 @@ specification leaves open.
   that was later). A TLP whose sop comes before the end of that window may get
   either outcome, and each one adds 2 cycles to the window. A drop in either
   case is given a record time that reaches 264 cycles past the window.
+* Configuration write in flight. A TLP whose sop is at or after the sop of a
+  configuration write and before the eop of that write's completion may be
+  handled with the registers before or after the write, and writes take
+  effect one at a time in their order. For memory requests and completions,
+  the model routes the TLP, source validation included, under every register
+  state that can apply, and accepts each distinct outcome: forwarded to a
+  port, answered with UR or CA, or dropped with its record. The error kind,
+  the status bits and the record of an outcome count only for the outcome
+  that occurs. Until it is known, the model does not compare QPS_ERR_STS, the
+  Device Status bits, Signaled Target Abort or Signaled System Error of the
+  ingress bridge. A drop is known only when no delivery has come by the end
+  of the test, and its record is placed in the log with a time window from 4
+  cycles before to 32 cycles after the TLP's eop.
+
+Configuration under traffic
+---------------------------
+
+``bus_reprogram`` sends single-dword reads toward a window of port 2 and
+completions toward the bus range of port 2 from the upstream port, one every
+2 to 6 cycles while at most 4 wait in the port model, and rewrites the bridges
+meanwhile. Bridge 1 first takes the window
+and then the bus range of bridge 2 and gives them back, so the traffic moves
+between ports. Bridge 2 then closes its window (base above limit), so the
+reads are answered with UR, and moves its bus range above every other range,
+so the completions are dropped as UNEXPECTED_CPL, and each is restored. Apart
+from the model, the test checks each TLP against the write interval its sop
+fell in. It fails unless some TLPs fell between a write and its completion,
+and unless the traffic reached port 1, UR answers and drops.
 
 Containment tests
 -----------------
@@ -141,11 +169,33 @@ host, CONTAINED with the surprise link-down TRIGGER bit alone, and the
 SURPRISE_DOWN error kind. The reference model checks the CONTAINED record of
 the write and every other register and TLP.
 
+The transmit bound can only fail where the switch has something to send after
+closing. ``containment_figures`` and ``containment_two_ports`` keep 512-byte
+posted writes crossing the port at every trigger except the stall, which a
+beat would restart, and like ``link_down_cut_through`` they fail when the port
+accepted no beat from the trigger on. In the stall rounds of ``containment_figures`` and
+``trigger_mid_drain`` the drive returns its held non-posted credits in the
+cycle after the window, so the waiting reads could then cross a port that had
+not closed. In ``trigger_mid_drain`` with the tail cut by the link-down, the
+drive's link falls with link_disable and its credits are lost, so that round
+cannot show a late beat.
+
 ``two_triggers_one_cycle`` places a second trigger of port 1 at every cycle
 of that window. In each round two reads of the root complex reach the drive,
 two more wait for non-posted credits, and the stall timer runs out with a
-timeout of 200 cycles. The other trigger is placed so that it takes effect at
-one offset, from 4 cycles before the window to 4 cycles after it. A
+timeout of 200 cycles. Two 512-byte writes take the drive's two posted
+header credits before the reads, and two more wait behind the reads, because
+the drive holds back its posted and non-posted credit returns. The other
+trigger is placed so that it takes effect at one offset, from 4 cycles before
+the window to 4 cycles after it. In the rounds where it takes effect before
+the window, the posted credits come back 16 cycles before the switch sees the
+trigger, so the waiting writes are crossing the port at the trigger. In the
+other rounds every held credit comes back in the cycle after the first
+trigger that can have closed the port, because a beat before the stall would
+restart its timer. A switch that kept sending after closing could then cross
+the port after the bound. In the surprise sweep the credits returned after
+the trigger are lost with the link, so there only the rounds before the window
+carry traffic across the trigger. A
 malformed TLP takes effect 6 cycles after the switch sees its eop, so its eop
 is placed 6 cycles earlier. The
 first sweep uses the malformed eop of a write that started before the window,
@@ -164,6 +214,8 @@ from an open port. Each round must show the following:
   containment check of an open TLP. SURPRISE_DOWN when the surprise bit is set.
 * No CONTAINED record, both waiting reads answered exactly once within the
   bound, and any nullified ending of the write at port 0 by T + 16.
+* No transmit beat of port 1 after T + 16. Each sweep fails unless some round
+  had transmit beats of port 1 from T on.
 
 Across each sweep, ordered by offset, TRIGGER must go from the other trigger
 alone through both bits to the stall alone, and at least one offset must set

@@ -1,6 +1,7 @@
 // Traffic generation, tests and their registry
 typedef class qps_directed_registry;
 typedef class qps_test_error_messages;
+typedef class qps_test_nullify_spares;
 
 // Per-test traffic knobs, randomized once because the solver is slow
 class qps_traffic_profile;
@@ -1363,6 +1364,10 @@ class qps_test_registry;
       end
       "error_messages": begin
         qps_test_error_messages selected = new();
+        test = selected;
+      end
+      "nullify_spares": begin
+        qps_test_nullify_spares selected = new();
         test = selected;
       end
       default: begin
