@@ -1033,8 +1033,9 @@ class qps_test_link_down_cut_through extends qps_contain_test;
     if (port == 0 && tlp.is_mem_write() && tlp.address[15:12] == 4'h7) host_writes++;
   endfunction
 
-  // A drive's link fails after port 0 has started sending its write to the host
-  task drive_to_host(int port, int gap);
+  // A drive's link fails after port 0 has started sending its write to the host. A drive slower
+  // than port 0 may not be started before its tail, so for it the link also fails in the held tail.
+  task drive_to_host(int port, int gap, bit must_start);
     qps_rx_item item;
     int nullified_before = env.dll[0].tx.nullified_count;
     int writes_before = host_writes;
@@ -1042,6 +1043,7 @@ class qps_test_link_down_cut_through extends qps_contain_test;
     int beats_in;
     int nullified;
     bit started = 1'b0;
+    bit holding = 1'b0;
     longint trigger;
     longint seen;
     bit [31:0] value;
@@ -1055,17 +1057,26 @@ class qps_test_link_down_cut_through extends qps_contain_test;
     env.send_item(port, item);
 
     // Wait for the sop on port 0 while the drive is still sending the write
-    while (!started && !item.sent && waited < 20000) begin
+    while (!started && !holding && !item.sent && waited < 20000) begin
       env.wait_cycles(1);
       waited++;
       started = item.start_cycle > 0 && env.dll[0].tx.in_frame &&
           env.dll[0].tx.frame_sop_cycle >= item.start_cycle && env.dll[port].rx.current == item;
+      holding = !must_start && env.dll[port].rx.current == item &&
+          env.dll[port].rx.beat_index == env.dll[port].rx.beats.size() - 1 &&
+          env.dll[port].rx.stall_left <= 24;
     end
     beats_in = env.dll[port].rx.beat_index;
-    check(started, $sformatf(
-          "port %0d: port 0 had not started the write when its tail was sent", port));
-    note($sformatf("port %0d to port 0: link-down after %0d beats, port 0 started at cycle %0d",
-                   port, beats_in, env.dll[0].tx.frame_sop_cycle));
+    if (must_start)
+      check(started, $sformatf(
+            "port %0d: port 0 had not started the write when its tail was sent", port));
+    else check(started || holding, $sformatf("port %0d: the tail was sent", port));
+    if (started)
+      note($sformatf("port %0d to port 0: link-down after %0d beats, port 0 started at cycle %0d",
+                     port, beats_in, env.dll[0].tx.frame_sop_cycle));
+    else
+      note($sformatf("port %0d to port 0: link-down after %0d beats, port 0 not started", port,
+                     beats_in));
     env.dll[port].enable_link = 1'b0;
     wait_contained(port, trigger);
     seen = trigger + 1;
@@ -1077,11 +1088,12 @@ class qps_test_link_down_cut_through extends qps_contain_test;
                    port, nullified, last_nullify[0] - seen));
     check(host_writes == writes_before, $sformatf(
           "port %0d: a write cut off by its link-down reached the host", port));
-    check(nullified == 1, $sformatf(
-          "port %0d: %0d nullified endings at port 0, expected 1", port, nullified));
-    check(last_nullify[0] >= seen && last_nullify[0] - seen <= 16, $sformatf(
-          "port %0d: the nullified eop at port 0 came %0d cycles after the trigger", port,
-          last_nullify[0] - seen));
+    check(nullified == int'(started), $sformatf(
+          "port %0d: %0d nullified endings at port 0, expected %0d", port, nullified, started));
+    if (started)
+      check(last_nullify[0] >= seen && last_nullify[0] - seen <= 16, $sformatf(
+            "port %0d: the nullified eop at port 0 came %0d cycles after the trigger", port,
+            last_nullify[0] - seen));
     read_bridge(port, REG_CTN_STS, value);
     check(value[0] && value[5:1] == 5'b00001, $sformatf(
           "port %0d: containment status %03h, expected CONTAINED by surprise link-down", port,
@@ -1117,10 +1129,10 @@ class qps_test_link_down_cut_through extends qps_contain_test;
 
     // Drive to host, at full rate and from a drive trained at Gen1
     note($sformatf("port 1 to port 0: link-down mid-write, %0d beats", beats));
-    drive_to_host(1, 30);
+    drive_to_host(1, 30, 1'b1);
     exercise(1, 8'h48);
     note($sformatf("port %0d at Gen1 to port 0: link-down mid-write, %0d beats", slow, beats));
-    drive_to_host(slow, 80);
+    drive_to_host(slow, 80, 1'b0);
     exercise(slow, 8'h50);
     check_buffer(1'b1, "after the cut-through link-downs");
   endtask
