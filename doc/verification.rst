@@ -160,14 +160,19 @@ window.
 write, in both directions. Toward a drive, the drive's link goes down once
 the switch has sent it a beat of the write. From a drive, the test waits
 until port 0 has sent the sop of the write while the drive is still sending
-it, then takes the drive's link down. This is done for a drive at Gen5 with
-30% receive gaps and for a drive trained at Gen1 with 80% gaps, so that the
-write starts cut-through at port 0 before its tail arrives. The test fails if
-the tail is sent before port 0 starts. It then requires exactly one nullified
-eop at port 0 within 16 cycles of the trigger, no copy of the write at the
-host, CONTAINED with the surprise link-down TRIGGER bit alone, and the
-SURPRISE_DOWN error kind. The reference model checks the CONTAINED record of
-the write and every other register and TLP.
+it, then takes the drive's link down. The drive holds its last beat for 48
+cycles, within the RX gap limit, because a drive sending at its own rate
+finishes before port 0 starts. For the drive at Gen5 (30% receive gaps) the
+test fails if port 0 has not started by the tail, because the idle
+cut-through latency target puts the start inside the held beat. The drive
+trained at Gen1 (80% gaps) is slower than port 0, and the start rule for a
+slower source lets the switch wait for the tail, so its link goes down in
+the held beat whether or not port 0 has started. The test then requires one
+nullified eop at port 0 within 16 cycles of the trigger if port 0 had
+started and none otherwise, no copy of the write at the host, CONTAINED with
+the surprise link-down TRIGGER bit alone, and the SURPRISE_DOWN error kind.
+The reference model checks the CONTAINED record of the write and every other
+register and TLP.
 
 The transmit bound can only fail where the switch has something to send after
 closing. ``containment_figures`` and ``containment_two_ports`` keep 512-byte
@@ -240,18 +245,19 @@ Error signalling tests
 of the drives. It clears every containment trigger enable of the downstream
 bridges, so that the ports stay open, and causes five kinds at the upstream
 bridge and at bridges 1 and 2: a malformed write (one dword beyond its
-Length), a receiver overflow (a read past the non-posted header credits
-while the egress its reads wait for is stalled), a posted write that nothing
-claims, a completion whose Requester ID routes nowhere, and a poisoned
-write. QPS_ERR_SEV is set away from its reset value (0x61E4 upstream and
-0x6D49 downstream) so that every bridge maps these kinds onto all three
-severities. The test runs these rounds:
+Length), a posted write that nothing claims, a completion whose Requester ID
+routes nowhere, a poisoned write and, at the downstream bridges only, a
+receiver overflow (a read past the non-posted header credits while port 0 is
+stalled). The overflow is caused once per round, and a round fails if it is
+not reached within 5,000 cycles. QPS_ERR_SEV is set away from its reset value
+(0x65E4 upstream and 0x6D49 downstream) so that every bridge maps its kinds
+onto all three severities. The test runs these rounds:
 
 #. Reporting off. Error status and Device Status bits are set, and no error
    message is sent.
 #. Correctable, Non-Fatal, Fatal and Unsupported Request Reporting Enable
-   set, one kind masked per bridge, and every error caused twice. Exactly one
-   message is sent per unmasked kind.
+   set, one kind masked per bridge, and every error except the overflow
+   caused twice. Exactly one message is sent per unmasked kind.
 #. Error status cleared, every error caused once more. Each unmasked kind
    sends its message again.
 #. Device Control enables clear except Unsupported Request Reporting Enable,
@@ -650,3 +656,10 @@ hit by no test:
 reach cut-through in the drive-to-host direction. Per unit, the configuration
 unit (79.8% of lines, 72.5% of branches) and the routing unit (61.7% of
 branches) are below 90%, although the totals meet it.
+
+These figures were measured before ``error_messages`` was added and before
+``link_down_cut_through`` waited for port 0 to start the write, and
+``make coverage`` has not been run since. ``error_messages`` is written to
+hit the three missing points, and the messages that they count are matched
+by the scoreboard in its runs, but their counts have not been read from a
+coverage file.

@@ -272,7 +272,8 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP of six beats or more holds an entry until the store has read its line list. The store's disposal read now wins the header read port in the cycle it asks, and the store disposes of entries with a nullified tail ahead of counted ones. Before that change, the top-level test `nullify_spares` lost the write on the last posted credit as OVERFLOW in the storage build, in its round of six-beat nullified writes from the upstream port with a broadcast message after each, and the ingress assertion that a class holds no more entries than its credits in use plus the spares stayed silent. With the change the storage run passes on seed 1. The accelerator run fails in another round (see the next line). The rate is still not proved. Behind a run of six-beat nullified TLPs every entry must be freed within 12 cycles of its eop in stage 5 (see the microarchitecture document, Spare entries). A taken-back entry is freed after 9 or 10 cycles, but an entry that an egress has started waits 3 to 6 cycles more for the release, and a fetch already in progress can add 3 cycles, so such a run could still drop a TLP within credits as OVERFLOW (found by reasoning, not seen in a test). The ingress unit testbench holds every posted header credit but one, sends 12 nullified posted writes of six or seven beats, and then sends a write on the last credit, and it passes on seeds 1 to 3. |
 | `nullify_spares`, accelerator build, seed 1 | failing test | In the round of seven-beat nullified writes from port 0 toward port 2, sent while port 1 sends single-beat peer writes to port 2, egress 2 stops transmitting at cycle 5249 with 12 of the 32 queued peer writes sent. No port delivers a TLP afterwards, and at cycle 10511 the port 0 ingress assertion finds class P holding more entries than its credits in use plus the spares. Nullified entries still held by egress 2 as their reader would explain the assertion, but that has not been traced. The same run fails in the same way with the header store as it was before its disposal read got priority, so the store change did not cause it. The cause of the egress stop has not been found. The round with six-beat writes passes. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
-| Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
+| Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. The start rule for a slower source lets the switch hold that drive's 512-byte write until its tail, so the test accepts a link-down before port 0 starts it, and the cut-through case from a drive is checked on the Gen5 drive. |
+| Receiver overflow in `error_messages` | weakness | The test could not overflow the non-posted credits of port 0. With the drive's transmit stalled, reads of the root complex toward it were still taken within credits after 5,000 cycles of topping up, so the OVERFLOW kind of the upstream bridge and its messages are not checked there. At a downstream port a second overflow right after the first was not reached either, so the test causes one overflow per port and round. The cause, in the switch or in the credit bookkeeping of the port models after an overflow, has not been found. |
 | Log FIFO after a port closes | weakness | The switch writes the PORT_CLOSED records of a closing port in an order the specification leaves open, so the model stops comparing a log's FIFO registers once two different records may have landed in either order. The record counters are still compared. |
 | Configuration write under traffic | weakness | For memory requests and completions received between a configuration write and its completion, the model accepts every outcome that the registers before and after each write in flight give (another port, a UR or CA answer, or a drop with its record), and `bus_reprogram` moves windows and bus ranges between ports and to nowhere under traffic. Messages and configuration requests are still routed with the registers the model holds when it sees their eop, and the receive checks (Max_Payload_Size) use the value in force at the eop. An outcome left open expects no error message for its error kind, and a poisoned TLP left open counts its POISONED record even when it is dropped. `random_events` still reprograms only once traffic has settled. |
 | Interrupts and configuration writes | weakness | The model applies a configuration write to the interrupt state (Interrupt Disable, MSI Enable, the event enables and INT_EN) from the cycle it sees the request, but the switch may apply it in any cycle up to its completion's sop. A link change or containment of the bridge in that interval can legally give MSI or INTx messages that the model does not accept. At a link-down that clears a port's device INTx on the wire of the bridge's own INTA and sets Data Link Layer State Changed with that INTA enabled, the switch may send nothing or a Deassert_INTx and Assert_INTx pair, and the model accepts only nothing. `intx_aggregate` keeps these cases apart. The specification lets a bridge event in that interval use either value, but the model does not yet accept both. |
