@@ -1084,8 +1084,10 @@ class qps_test_link_down_cut_through extends qps_contain_test;
     // Check the ending on port 0 and the containment state before the release
     settle();
     nullified = env.dll[0].tx.nullified_count - nullified_before;
-    note($sformatf("port %0d to port 0: %0d nullified beats at port 0, last %0d cycles after the trigger",
-                   port, nullified, last_nullify[0] - seen));
+    if (started)
+      note($sformatf("port %0d to port 0: %0d nullified beats at port 0, last %0d cycles after the trigger",
+                     port, nullified, last_nullify[0] - seen));
+    else note($sformatf("port %0d to port 0: %0d nullified beats at port 0", port, nullified));
     check(host_writes == writes_before, $sformatf(
           "port %0d: a write cut off by its link-down reached the host", port));
     check(nullified == int'(started), $sformatf(
