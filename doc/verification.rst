@@ -659,7 +659,10 @@ branches) are below 90%, although the totals meet it.
 
 These figures were measured before ``error_messages`` was added and before
 ``link_down_cut_through`` waited for port 0 to start the write, and
-``make coverage`` has not been run since. ``error_messages`` is written to
-hit the three missing points, and the messages that they count are matched
-by the scoreboard in its runs, but their counts have not been read from a
-coverage file.
+``make coverage`` has not been run since. The storage top was built as
+``make coverage`` builds it and run on seed 1 of the two tests alone. In
+``error_messages`` the points counted 6 (``message_err_cor``), 13
+(``message_err_nonfatal``), 14 (``message_err_fatal``) and 4
+(``error_message_forwarded``) cycles, and in ``link_down_cut_through``
+``link_down_write_from_drive`` and ``tx_nullified_upstream`` counted 1 each.
+The accelerator build was not run with coverage.
