@@ -156,6 +156,24 @@ later of the last accepted beat and the sop of the oldest waiting request to
 32 cycles after it, so its bounds are checked from the last cycle of the
 window.
 
+``link_down_cut_through`` takes a link down in the middle of a 512-byte
+write, in both directions. Toward a drive, the drive's link goes down once
+the switch has sent it a beat of the write. From a drive, the test waits
+until port 0 has sent the sop of the write while the drive is still sending
+it, then takes the drive's link down. The drive holds its last beat for 48
+cycles, within the RX gap limit, because a drive sending at its own rate
+finishes before port 0 starts. For the drive at Gen5 (30% receive gaps) the
+test fails if port 0 has not started by the tail, because the idle
+cut-through latency target puts the start inside the held beat. The drive
+trained at Gen1 (80% gaps) is slower than port 0, and the start rule for a
+slower source lets the switch wait for the tail, so its link goes down in
+the held beat whether or not port 0 has started. The test then requires one
+nullified eop at port 0 within 16 cycles of the trigger if port 0 had
+started and none otherwise, no copy of the write at the host, CONTAINED with
+the surprise link-down TRIGGER bit alone, and the SURPRISE_DOWN error kind.
+The reference model checks the CONTAINED record of the write and every other
+register and TLP.
+
 The transmit bound can only fail where the switch has something to send after
 closing. ``containment_figures`` and ``containment_two_ports`` keep 512-byte
 posted writes crossing the port at every trigger except the stall, which a
@@ -219,6 +237,44 @@ or ``+sweep=surprise``, ``+sweep_from=N`` and ``+sweep_to=N``. The test stops
 sweeping after a round that leaves a TLP that the model expects undelivered,
 such as a register read that disagreed with the model, because every later
 settle would then wait for its full limit.
+
+Error signalling tests
+----------------------
+
+``error_messages`` checks the error kinds, their messages and the messages
+of the drives. It clears every containment trigger enable of the downstream
+bridges, so that the ports stay open, and causes five kinds at the upstream
+bridge and at bridges 1 and 2: a malformed write (one dword beyond its
+Length), a posted write that nothing claims, a completion whose Requester ID
+routes nowhere, a poisoned write and, at the downstream bridges only, a
+receiver overflow (a read past the non-posted header credits while port 0 is
+stalled). The overflow is caused once per round, and a round fails if it is
+not reached within 5,000 cycles. QPS_ERR_SEV is set away from its reset value
+(0x65E4 upstream and 0x6D49 downstream) so that every bridge maps its kinds
+onto all three severities. The test runs these rounds:
+
+#. Reporting off. Error status and Device Status bits are set, and no error
+   message is sent.
+#. Correctable, Non-Fatal, Fatal and Unsupported Request Reporting Enable
+   set, one kind masked per bridge, and every error except the overflow
+   caused twice. Exactly one message is sent per unmasked kind.
+#. Error status cleared, every error caused once more. Each unmasked kind
+   sends its message again.
+#. Device Control enables clear except Unsupported Request Reporting Enable,
+   and SERR# Enable set in Command. Only ERR_NONFATAL and ERR_FATAL are
+   sent, and Signaled System Error is set in the bridges that sent them.
+#. SERR# Enable set in Bridge Control of bridge 1 and clear in bridge 2.
+   Drives 1 and 2 each send ERR_COR, ERR_NONFATAL and ERR_FATAL. The three
+   messages of drive 1 leave on port 0, those of drive 2 are dropped with
+   ERROR_MSG records, and both bridges set Received System Error. After
+   Received System Error is cleared, an ERR_COR alone leaves it clear.
+
+The test keeps its own account of the status bits, masks, severities and
+enables it has written, and from it counts the messages it expects per
+Requester ID and code. It compares that count with the error messages seen
+at port 0 and with QPS_ERR_STS, Device Status and Signaled System Error read
+back after each round. The reference model predicts the same messages,
+records and registers independently and checks them as in every other test.
 
 Ordering cover points
 ---------------------
@@ -756,3 +812,13 @@ hit by no test:
 reach cut-through in the drive-to-host direction. Per unit, the configuration
 unit (79.8% of lines, 72.5% of branches) and the routing unit (61.7% of
 branches) are below 90%, although the totals meet it.
+
+These figures were measured before ``error_messages`` was added and before
+``link_down_cut_through`` waited for port 0 to start the write, and
+``make coverage`` has not been run since. The storage top was built as
+``make coverage`` builds it and run on seed 1 of the two tests alone. In
+``error_messages`` the points counted 6 (``message_err_cor``), 13
+(``message_err_nonfatal``), 14 (``message_err_fatal``) and 4
+(``error_message_forwarded``) cycles, and in ``link_down_cut_through``
+``link_down_write_from_drive`` and ``tx_nullified_upstream`` counted 1 each.
+The accelerator build was not run with coverage.

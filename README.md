@@ -296,7 +296,8 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Egress start after a bad release | not reproduced | On an earlier tree, seed 1 of the egress unit testbench of that time showed the storage upstream egress present the sop of TLP 919 as a new beat one cycle after it had released that TLP as bad. That run was not replayed, so its cause is not known. In the current fetch stage a TLP starts only while the registered tail state of its context is open or good and the context is not done. A bad release reads the same registered state and marks the context done, and the tail state of a context never leaves a final value, so a released context cannot start. The egress unit testbench checks every sop against the releases, and its head window turns the tails of short TLPs bad 0 to 8 cycles after the egress reads their header. Before the unwind and reset changes, seeds 1 to 60 of the egress unit testbench found no such start (seed 31 failed on the drain only). With them and the head window, seeds 1 to 21, 23, 25, 27, 29 and 31 found none either. Per egress and seed the window turned 159 to 476 tails bad after the header read, and 5 to 34 of those TLPs had already sent their sop and were ended with a nullified eop. |
 | Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP of six beats or more holds an entry until the store has read its line list. The store's disposal read now wins the header read port in the cycle it asks, and the store disposes of entries with a nullified tail ahead of counted ones. Before that change, the top-level test `nullify_spares` lost the write on the last posted credit as OVERFLOW in the storage build, in its round of six-beat nullified writes from the upstream port with a broadcast message after each, and the ingress assertion that a class holds no more entries than its credits in use plus the spares stayed silent. With the change the storage run passes. The rate is still not proved. Behind a run of six-beat nullified TLPs every entry must be freed within 12 cycles of its eop in stage 5 (see the microarchitecture document, Spare entries). A slow disposal now frees the entry at its read, two cycles before it captures the line list. A taken-back entry is freed 7 or 8 cycles after its eop, and within 11 behind a fetch in progress. An entry that an egress started before its nullified tail waits 3 to 6 cycles more for the release, and a fetch in progress can add 3, so it can take up to 17 cycles against 12 for six-beat runs and 14 for seven-beat runs. The accelerator round of seven-beat writes from port 0 toward port 2 beside single-beat peer writes from port 1 missed the bound by two cycles on seeds 1 to 3 while the entry was freed at the capture (the ingress assertion fired in cycle 5255), and it passes now with no margin in those traces, but the bound for started entries is not proved. The ingress unit testbench holds every posted header credit but one, sends 12 nullified posted writes of six or seven beats, and then sends a write on the last credit, and it passes on seeds 1 to 3. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
-| Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. |
+| Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. The start rule for a slower source lets the switch hold that drive's 512-byte write until its tail, so the test accepts a link-down before port 0 starts it, and the cut-through case from a drive is checked on the Gen5 drive. |
+| Receiver overflow in `error_messages` | weakness | The test could not overflow the non-posted credits of port 0. With the drive's transmit stalled, reads of the root complex toward it were still taken within credits after 5,000 cycles of topping up, so the OVERFLOW kind of the upstream bridge and its messages are not checked there. At a downstream port a second overflow right after the first was not reached either, so the test causes one overflow per port and round. The cause, in the switch or in the credit bookkeeping of the port models after an overflow, has not been found. |
 | Log FIFO after a port closes | weakness | The switch writes the PORT_CLOSED records of a closing port in an order the specification leaves open, so the model stops comparing a log's FIFO registers once two different records may have landed in either order. The record counters are still compared. |
 | Configuration write under traffic | weakness | For memory requests and completions received between a configuration write and its completion, the model accepts every outcome that the registers before and after each write in flight give (another port, a UR or CA answer, or a drop with its record), and `bus_reprogram` moves windows and bus ranges between ports and to nowhere under traffic. Messages and configuration requests are still routed with the registers the model holds when it sees their eop, and the receive checks (Max_Payload_Size) use the value in force at the eop. An outcome left open expects no error message for its error kind, and a poisoned TLP left open counts its POISONED record even when it is dropped. `random_events` still reprograms only once traffic has settled. |
 | Interrupts and configuration writes | weakness | The model applies a configuration write to the interrupt state (Interrupt Disable, MSI Enable, the event enables and INT_EN) from the cycle it sees the request, but the switch may apply it in any cycle up to its completion's sop. A link change or containment of the bridge in that interval can legally give MSI or INTx messages that the model does not accept. At a link-down that clears a port's device INTx on the wire of the bridge's own INTA and sets Data Link Layer State Changed with that INTA enabled, the switch may send nothing or a Deassert_INTx and Assert_INTx pair, and the model accepts only nothing. `intx_aggregate` keeps these cases apart. The specification lets a bridge event in that interval use either value, but the model does not yet accept both. |
