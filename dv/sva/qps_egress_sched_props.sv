@@ -242,22 +242,30 @@ module qps_egress_sched_props
   // A head that stays eligible is picked within BOUND cycles. Eligible means
   // open with room, a stable partner limit that covers it, its order check
   // passed and its data ready. A port source is bounded only while the
-  // generator, which is served first, has nothing queued.
+  // generator, which is served first, and every other port have nothing
+  // queued, because the deficit-weighted round robin between ports has no
+  // fixed bound.
   logic gen_idle;
+  logic [NPORTS-1:0] port_busy;
 
   assign gen_idle = head_valid[GEN] == '0;
+
+  always_comb for (int s = 0; s < NPORTS; s++) port_busy[s] = head_valid[s] != '0;
 
   for (genvar s = 0; s < NSRC; s++) begin : g_wait
     for (genvar c = 0; c < QPS_CLASSES; c++) begin : g_class
       logic ready;
       logic fits;
       logic eligible;
+      logic others_idle;
       logic [WAIT_W-1:0] waited;
 
       if (s < NPORTS) begin : g_port
+        assign others_idle = gen_idle && (port_busy & ~(NPORTS'(1) << s)) == '0;
         assign ready = head_token[s][c].lines == '0 || !live_in[s].active
             || live_in[s].entry != head_token[s][c].entry || live_in[s].state == QPS_TAIL_GOOD;
       end else begin : g_generator
+        assign others_idle = 1'b1;
         assign ready = 1'b1;
       end
 
@@ -266,7 +274,7 @@ module qps_egress_sched_props
                                         12'(2 * QPS_MAX_PAYLOAD_BYTES / 16)));
       assign eligible = open && room && fc_limit_valid && valid_before && fc_limit == limit_before
           && fc_inf == inf_before && head_valid[s][c] && head_order_ok[s][c] && !head_removed[s][c]
-          && fits && ready && (s == GEN || gen_idle) && !restore_valid;
+          && fits && ready && !restore_valid && others_idle;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) waited <= '0;
