@@ -501,7 +501,9 @@ are free inputs under the queue contract (a head changes only by a pop or a
 take-back, and a take-back never meets a pop of the same head). The partner
 returns only credits of TLPs it has received, advertises at most 127 header
 and 2,047 data credits at initialization, and keeps its credit valid low for
-at least two cycles once it drops.
+at least two cycles once it drops. Its infinite flags are set at
+initialization and do not change while its credit valid stays high
+(``infinite_steady``).
 
 .. list-table::
    :header-rows: 1
@@ -525,12 +527,15 @@ at least two cycles once it drops.
    * - ``pick_bound``
      - A head that stays eligible (open, room, a steady partner limit that
        covers two maximum TLPs, order check passed, data ready by its tail
-       state) is picked within 3 cycles. A head of port 1 is bounded only
-       while the generator has nothing queued, because the generator is
-       served first.
+       state) is picked within 3 cycles. A head of a port is bounded only
+       while the generator and every other port have nothing queued, because
+       the generator is served first and the ports share a deficit-weighted
+       round robin.
 
-The bound is checked only for one port source, so the deficit-weighted round
-robin between ports has no bound. With a bound of 1 the check fails at step 5,
+Because the deficit-weighted round robin between ports has no fixed bound,
+``pick_bound`` holds a port to 3 cycles only while it is the only port with a
+queued head. The harness has port 1 as its only port source, where this
+condition always holds. With a bound of 1 the check fails at step 5,
 and a deliberate test bug on a copy of the RTL that drops the credit check
 from the eligibility fails ``pick_data_fits`` at step 4. Heads of a TLP whose tail is still open,
 which wait for their lines, are outside ``pick_bound``.
@@ -568,8 +573,17 @@ assumption now allows 256. The egress unit testbench with the order-queue and
 scheduler checkers bound in failed ``ok_has_head`` in its first run on seeds
 1 and 2. The egress hides a posted INTx head from the scheduler by clearing
 its valid flag but not its order flag, which the scheduler never reads alone,
-so that assumption was dropped. The egress testbench has not been run with
-the checkers since.
+so that assumption was dropped. The next run stopped on ``pick_bound`` on
+seeds 2 and 3, where the upstream egress of the accelerator build served port
+2 between the picks of port 1. The property then bounded each port on its own,
+which the round robin between ports does not promise, and it now waits for the
+other ports to be idle. With that change seeds 1 to 3 stop on
+``infinite_steady`` at the first phase change of the testbench. The testbench
+sets the infinite flags of the partner while its credit valid stays high, and
+its bank wait window turns an infinite type finite with a new limit, which
+also breaks the ``limit_*_forward`` assumptions. The interface specification
+fixes the infinite flags at FC initialization, so the assumptions stand, and
+the checkers stay out of the egress file list until the testbench meets them.
 
 Coverage
 --------
