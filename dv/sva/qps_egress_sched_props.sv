@@ -74,8 +74,10 @@ module qps_egress_sched_props
   // Credits consumed on the partner's link, counted from the picks
   logic [7:0] hdr_consumed [QPS_CLASSES];
   logic [11:0] data_consumed [QPS_CLASSES];
-  logic [8:0] hdr_held [QPS_CLASSES];
-  logic [12:0] data_held [QPS_CLASSES];
+  // Held credits are never returned while the link stays up, so they are
+  // counted wide enough for any simulation rather than modulo the field.
+  logic [31:0] hdr_held [QPS_CLASSES];
+  logic [31:0] data_held [QPS_CLASSES];
   logic open_pick;
 
   assign open_pick = pick_valid && !pick_drain;
@@ -101,9 +103,9 @@ module qps_egress_sched_props
           hdr_consumed[c] <= hdr_consumed[c] + 8'(picked) - 8'(restored);
           data_consumed[c] <= data_consumed[c] + (picked ? 12'(pick_token.data_credits) : '0)
               - (restored ? 12'(restore_data) : '0);
-          hdr_held[c] <= hdr_held[c] + 9'(picked) - 9'(restored);
-          data_held[c] <= data_held[c] + (picked ? 13'(pick_token.data_credits) : '0)
-              - (restored ? 13'(restore_data) : '0);
+          hdr_held[c] <= hdr_held[c] + 32'(picked) - 32'(restored);
+          data_held[c] <= data_held[c] + (picked ? 32'(pick_token.data_credits) : '0)
+              - (restored ? 32'(restore_data) : '0);
         end
       end
     end
@@ -137,7 +139,7 @@ module qps_egress_sched_props
     `QPS_ASSUME(restore_hdr_held, restore_valid && restore_cls == qps_class_e'(c) && fc_limit_valid,
                 hdr_held[c] != '0)
     `QPS_ASSUME(restore_data_held, restore_valid && restore_cls == qps_class_e'(c) && fc_limit_valid,
-                13'(restore_data) <= data_held[c])
+                32'(restore_data) <= data_held[c])
   end
 
   logic valid_before;
