@@ -584,6 +584,11 @@ its bank wait window turns an infinite type finite with a new limit, which
 also breaks the ``limit_*_forward`` assumptions. The interface specification
 fixes the infinite flags at FC initialization, so the assumptions stand, and
 the checkers stay out of the egress file list until the testbench meets them.
+A throwaway build with ``infinite_steady`` and the six ``limit_*_forward``
+assumptions removed first stopped on ``restore_hdr_held``, because the held
+credit count of the checker was 9 bits wide and wrapped after 512 picks of
+one class. The held counts are now 32 bits wide, and that build then passed
+seeds 1 to 3 with every other order-queue, path and scheduler check in place.
 
 Coverage
 --------
