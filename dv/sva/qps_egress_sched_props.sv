@@ -74,8 +74,10 @@ module qps_egress_sched_props
   // Credits consumed on the partner's link, counted from the picks
   logic [7:0] hdr_consumed [QPS_CLASSES];
   logic [11:0] data_consumed [QPS_CLASSES];
-  logic [8:0] hdr_held [QPS_CLASSES];
-  logic [12:0] data_held [QPS_CLASSES];
+  // Held credits are never returned while the link stays up, so they are
+  // counted wide enough for any simulation rather than modulo the field.
+  logic [31:0] hdr_held [QPS_CLASSES];
+  logic [31:0] data_held [QPS_CLASSES];
   logic open_pick;
 
   assign open_pick = pick_valid && !pick_drain;
@@ -101,9 +103,9 @@ module qps_egress_sched_props
           hdr_consumed[c] <= hdr_consumed[c] + 8'(picked) - 8'(restored);
           data_consumed[c] <= data_consumed[c] + (picked ? 12'(pick_token.data_credits) : '0)
               - (restored ? 12'(restore_data) : '0);
-          hdr_held[c] <= hdr_held[c] + 9'(picked) - 9'(restored);
-          data_held[c] <= data_held[c] + (picked ? 13'(pick_token.data_credits) : '0)
-              - (restored ? 13'(restore_data) : '0);
+          hdr_held[c] <= hdr_held[c] + 32'(picked) - 32'(restored);
+          data_held[c] <= data_held[c] + (picked ? 32'(pick_token.data_credits) : '0)
+              - (restored ? 32'(restore_data) : '0);
         end
       end
     end
@@ -137,7 +139,7 @@ module qps_egress_sched_props
     `QPS_ASSUME(restore_hdr_held, restore_valid && restore_cls == qps_class_e'(c) && fc_limit_valid,
                 hdr_held[c] != '0)
     `QPS_ASSUME(restore_data_held, restore_valid && restore_cls == qps_class_e'(c) && fc_limit_valid,
-                13'(restore_data) <= data_held[c])
+                32'(restore_data) <= data_held[c])
   end
 
   logic valid_before;
@@ -242,22 +244,30 @@ module qps_egress_sched_props
   // A head that stays eligible is picked within BOUND cycles. Eligible means
   // open with room, a stable partner limit that covers it, its order check
   // passed and its data ready. A port source is bounded only while the
-  // generator, which is served first, has nothing queued.
+  // generator, which is served first, and every other port have nothing
+  // queued, because the deficit-weighted round robin between ports has no
+  // fixed bound.
   logic gen_idle;
+  logic [NPORTS-1:0] port_busy;
 
   assign gen_idle = head_valid[GEN] == '0;
+
+  always_comb for (int s = 0; s < NPORTS; s++) port_busy[s] = head_valid[s] != '0;
 
   for (genvar s = 0; s < NSRC; s++) begin : g_wait
     for (genvar c = 0; c < QPS_CLASSES; c++) begin : g_class
       logic ready;
       logic fits;
       logic eligible;
+      logic others_idle;
       logic [WAIT_W-1:0] waited;
 
       if (s < NPORTS) begin : g_port
+        assign others_idle = gen_idle && (port_busy & ~(NPORTS'(1) << s)) == '0;
         assign ready = head_token[s][c].lines == '0 || !live_in[s].active
             || live_in[s].entry != head_token[s][c].entry || live_in[s].state == QPS_TAIL_GOOD;
       end else begin : g_generator
+        assign others_idle = 1'b1;
         assign ready = 1'b1;
       end
 
@@ -266,7 +276,7 @@ module qps_egress_sched_props
                                         12'(2 * QPS_MAX_PAYLOAD_BYTES / 16)));
       assign eligible = open && room && fc_limit_valid && valid_before && fc_limit == limit_before
           && fc_inf == inf_before && head_valid[s][c] && head_order_ok[s][c] && !head_removed[s][c]
-          && fits && ready && (s == GEN || gen_idle) && !restore_valid;
+          && fits && ready && !restore_valid && others_idle;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) waited <= '0;
