@@ -132,12 +132,11 @@ settings keep the C++ compile short:
   gcc at `-Os` needed 204 CPU seconds for one 10,000-line sequential-logic
   function of the storage testbench and 8 seconds for the same code split.
 - Fast-path files over 4 MB (`LARGE_CPP_KB`) are compiled without
-  optimization, like the slow-path files. Only the egress unit testbench has
-  them. They hold its inlined test sequence as one coroutine of up to 23 MB,
-  which Verilator cannot split. gcc needed 43 CPU seconds for the largest at
-  `-O0` and more than 187 at `-O1` (stopped), and the grouped file that
-  held it ran for more than 999 at `-Os` before it was stopped. A whole egress unit run takes 14 CPU seconds, so no optimization
-  of that code could win back what it costs to compile.
+  optimization, like the slow-path files, because gcc needs many minutes to
+  optimize one long coroutine. No testbench produces such a file now. The
+  egress and ingress unit testbenches keep their models out of the timed test sequence (the
+  egress models run in one clocked block, the ingress models in a class), so
+  Verilator no longer copies them into it at every wait.
 - Testbench class files are compiled in groups of 20 (`CLASS_GROUP_SIZE`).
   The storage testbench has 163 of them, and each compile spent most of its
   time loading the 136 MB precompiled header of the model. One by one they
@@ -154,9 +153,9 @@ differs.
 C++ objects are cached with ccache in `build/ccache`, which `.ci/run` caps at
 4 GB (`CCACHE_MAXSIZE`). A mutant changes one RTL line, so only the generated
 files that hold that logic miss the cache, and the rest of its testbench comes
-from the unmutated build. For row M05 of the egress unit, four of 27 generated
-files were compiled again, and the rebuild took 43 CPU seconds, of which
-Verilator took about 33. A mutant build reads the cache but adds nothing to it
+from the unmutated build. The egress rows each took 23 to 32 CPU seconds to build
+and the ingress rows 22 to 37, except ingress row M11 (116 s), which changes
+more of the generated files. A mutant build reads the cache but adds nothing to it
 (`CCACHE_READONLY`), because no later build uses a mutant's objects.
 
 `make mutants` builds each unmutated unit testbench in the folder that
@@ -280,7 +279,7 @@ seconds), so coverage is collected in CI.
 | Cells and macros after synthesis | none given | storage 850,479 cells, 166,150 um2, 60 macros; accelerator 588,270 cells, 129,491 um2, 50 macros, commit 908eb1d | `make synth` |
 | Flip-flop bits outside the macros | none given | storage 120,712, accelerator 81,337, commit 908eb1d | `make synth` |
 | Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains, commit 908eb1d | `make synth` |
-| Line and branch coverage of the top-level tests of both builds, no exclusions | 90 percent of lines and of branches, and the test plan's cover points | 95.1 percent of lines (2,820 of 2,966), 91.3 percent of branches (3,613 of 3,956), no cover points | `make coverage` |
+| Line and branch coverage of the top-level tests of both builds, no exclusions | 90 percent of lines and of branches, and the test plan's cover points | 95.6 percent of lines (2,940 of 3,075), 92.3 percent of branches (3,865 of 4,188), 60 of 60 cover points hit, from the 120 top-level runs of a clean-clone `bash .ci/run` of commit ffef2c9 | `make test`, `make coverage` |
 | `bash .ci/run`, 2 cores, empty compiler cache, commit dee2427 | 30 minutes for the whole run, 10 for lint, test and elab | 2,822 s for the whole run, 1,539 s for lint, elab and test | `bash .ci/run` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
 | Murphi live-context model | under 5 minutes | 1,018,846 states in 131 s | `make model` |
@@ -303,7 +302,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Interrupts and configuration writes | weakness | The model applies a configuration write to the interrupt state (Interrupt Disable, MSI Enable, the event enables and INT_EN) from the cycle it sees the request, but the switch may apply it in any cycle up to its completion's sop. A link change or containment of the bridge in that interval can legally give MSI or INTx messages that the model does not accept. At a link-down that clears a port's device INTx on the wire of the bridge's own INTA and sets Data Link Layer State Changed with that INTA enabled, the switch may send nothing or a Deassert_INTx and Assert_INTx pair, and the model accepts only nothing. `intx_aggregate` keeps these cases apart. The specification lets a bridge event in that interval use either value, but the model does not yet accept both. |
 | Progress check of the random tests | weakness | The progress check of `random_events` counts a transmit beat on any port as progress, so a port whose receive queue never gets credits while other ports keep moving is not flagged by it. The accelerator run on seed 4 showed this before a testbench fault in its reserved-type requests was fixed: it failed only through the "traffic did not settle" checks and then the wall-clock limit of the runner, not through the cycle watchdog. |
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
-| `make coverage` | target missed, not in CI | The testbench and RTL contain no SystemVerilog cover points, so the cover-point part of the target is missed and `make coverage` ends with a failure, although lines and branches are above 90 percent (see measured results). The figures count the 16 known failing runs, which end at their failed check and still write their coverage. From an empty compiler cache each of the two coverage builds took 440 to 520 CPU seconds, and the runs took 1,112 CPU seconds (17 minutes with two jobs on a loaded machine). The target is not in CI. |
+| Coverage per unit | weakness | The totals meet the 90 percent target, but the configuration unit (79.8 percent of lines, 72.5 percent of branches), the generator (87.8 percent of lines) and the routing unit (62.5 percent of branches) are below it on their own. The unhit lines are listed in `build/coverage/uncovered.txt` after a run and have not been gone through. |
 | `make formal` | partial | The ingress credit manager (depth 6) and the egress scheduler (depth 8) are bounded only, because k-induction of the credit manager gave no answer in 4 minutes. The credit counters do not wrap within that depth, and a planted fault in the credit manager's shrink step passes the depth-6 check, because a grow followed by a shrink needs about 9 cycles from reset. The scheduler bound covers one port source and the generator, not the weighted round robin between ports. Banks of 16 and 64 rows and the 1,024-line counter are not proved. The order queue's pop checks run in the proof only, because the queue cannot tell a drain of a closed port from a send. The credit manager checkers run in the ingress unit testbench, the buffer bank checkers in the buffer unit testbench and the order-queue checkers in the order-queue unit testbench. The scheduler, path and order-queue checkers are not bound into the egress unit testbench, because that testbench changes a partner's infinite-credit flags and jumps its credit limits while fc_limit_valid stays high, which the data link layer contract of the interface specification forbids and the checkers assume away. In a scratch build with those assumptions removed, seeds 1 to 3 of the egress unit testbench passed every other checker. |
 | Timing closure | check not complete | `make synth` meets 575 MHz at the slow corner in both builds, but after synthesis only. Placement, clock tree synthesis and routing are not part of the flow and have not been run. The worst hold slack before clock tree synthesis is -1.9 ps in both builds. |
 | CI time on eight cores | target missed | On eight cores `bash .ci/run` of commit 37124fc took 2,089 s for the whole run (15,276 s of CPU) and 685 s for lint, elab and test (test 634 s, planted faults 1,371 s), against 30 and 10 minutes. An earlier run of ece7c19, with a synthesis sharing the machine, took 1,839 s and 734 s but did not run two planted-fault rows. The egress unit testbench build (657 s of wall time) is the longest step of the test phase, and its six planted-fault rows cost about 6,000 s of CPU, because its test sequence compiles into four C++ files of 17 to 25 MB. Splitting that sequence into tasks that Verilator does not inline into one coroutine would cut both. |
