@@ -184,81 +184,41 @@ of one unit.
 
 ### CI time
 
-The last complete runs of `bash .ci/run` took the times below. Each ran on a
-clean clone with an empty `HOME` and an empty compiler cache. The two-core run
-(commit dee2427) ran on cores 6 and 7 (`taskset -c 6,7 bash .ci/run`, so
-`nproc` and `JOBS` were 2) while the other six cores carried a load average
-near 20, and it passed with `146 passed, 0 failed`. The eight-core run (commit
-37124fc, 8 jobs, load average 7 to 8) passed with `167 passed, 0 failed`. CPU
-time is the user and system time of each phase. Both runs predate the coverage
-collection of `make test`, the coverage phase and the changes to the build flow
-described below.
+The last complete run of `bash .ci/run` was on a clean clone of commit
+ffef2c9, with an empty `HOME` and an empty compiler cache, on six cores
+(`taskset -c 0-5`, `JOBS=6`) while two synthesis runs held the other two
+cores (load average 7 to 10). It ended with `179 passed, 0 failed`. The
+commits after it change only README.md.
 
-| Phase | Make target | 2 cores, wall | 2 cores, CPU | 8 cores, wall | 8 cores, CPU |
-|---|---|---|---|---|---|
-| Lint | `make lint` | 26 s | 43 s | 21 s | 37 s |
-| Elaboration | `make elab` | 28 s | 47 s | 30 s | 58 s |
-| Formal | `make formal` | 28 s | 39 s | 33 s | 46 s |
-| Tests | `make test` | 1,485 s | 2,898 s | 634 s | 4,316 s |
-| Planted faults | `make mutants` | 1,255 s | 2,406 s | 1,371 s | 10,819 s |
-| Whole run | `bash .ci/run` | 2,822 s | 5,433 s | 2,089 s | 15,276 s |
-
-The requirements aim at ten minutes for lint, test and elab and at half an
-hour for the whole run, so both runs miss both aims (see known issues). In the
-eight-core run the egress unit testbench build took 1,491 CPU seconds and 610 s
-of wall time, which set the length of the test phase, and its seven planted
-faults each repeated most of that build.
-
-The two-core run spent its CPU time as follows.
-
-| Part | Make target | CPU time |
-|---|---|---|
-| 30 mutant builds | `make mutants` | 2,168 s, of which the 7 ingress rows took 1,482 s |
-| 8 unit testbench builds | `make test` | 1,348 s, of which ingress 500 s and egress 486 s |
-| `tb_storage` and `tb_accel` builds | `make test` | 365 s and 261 s |
-| cocotb builds and runs of both tops | `make test` | 404 s |
-| 104 top-level runs and 24 unit runs | `make test` | 517 s |
-| 30 mutant runs and 7 unmutated runs | `make mutants` | 236 s |
-| Lint, elab and formal | `make lint`, `make elab`, `make formal` | 129 s |
-
-The changes to the build flow were measured one build at a time, as below,
-because the load of the shared machine changes CPU figures by up to a third.
-Figures in one row were taken one after the other under the same load.
-
-| Item | Before | After | How it was measured |
+| Phase | Make target | Wall time | CPU time |
 |---|---|---|---|
-| Class files of the storage testbench | 318 s | 66 s | one cold build of `tb_storage`, then the grouped class files in the same folder and cache |
-| Cold build of `tb_storage` | 681 s | 365 s | the cold build above on a loaded machine, and the two-core run |
-| cocotb build and run, accelerator top | 386 s | 175 s | `make test` at commit c0bb01a, and the two-core run |
-| Unmutated unit builds in `make mutants` | about 215 s, estimated | 1 s | the Verilator translations of the 8 unit testbenches took 193 s in the two-core run, and a repeated build of the config unit from a warm cache took 8 s, of which Verilator took 5 |
-| Cold build of `tb_storage` with coverage (`--coverage-line --coverage-user` and `scripts/coverage_main.cpp`) | 486 s without coverage | 685 s | two builds one after the other, without a compiler cache, `-j 2`, on six shared cores at a load average of 14 to 24 (833 s and 1,640 s of wall time) |
-| cocotb storage top with only the top module public (`--no-public-flat-rw --public-depth 1`), not adopted | 223 s build, 54 s run | 257 s build, 29 s run | cold builds without a compiler cache on six shared cores at a load average of 14 to 24, the run measured again on its own |
-| Six storage top-level runs (`smoke`, `random`, `random_events`, `credit_wrap`, `config_regs`, `intx_aggregate`) with coverage | 71 s | 103 s | the plain runs on the cold build above, the runs with coverage in the clean-clone run below, both at a load average near 20 |
-| Planted-fault object folders on disk at once | all 30 | at most `$JOBS` | `make mutants`, from the pool it writes |
+| Lint | `make lint` | 33 s | 54 s |
+| Elaboration | `make elab` | 30 s | 59 s |
+| Formal | `make formal` | 34 s | 64 s |
+| Tests | `make test` | 571 s | 2,774 s |
+| Coverage report | `make coverage` | 8 s | 8 s |
+| Planted faults | `make mutants` | 531 s | 2,701 s |
+| Whole run | `bash .ci/run` | 1,209 s | 5,660 s |
 
-A clean clone of commit 058ff0d was run with `bash .ci/run` and `JOBS=6` on
-six shared cores at a load average of 16 to 30, and it was stopped after 80
-minutes, in `make test`, because the load would not let it finish. All builds
-of the test phase but the egress unit testbench had finished, and 19 top-level
-runs had ended with status 0. The build folder, compiler cache included, peaked at 3.3 GB
-(sampled by `.ci/run`), of which the cache took 0.4 GB. Formal failed in that
-run because the bounded order-queue proof reached its wall-clock limit of 120 s
-under that load, where the whole phase took 28 and 33 s in the runs above. No planted-fault
-phase ran, so its peak is not measured. Before, all 30 object folders stayed
-until the end of the phase. From the unit testbench folders of that run (149 to
-395 MB) they come to about 7.1 GB, which with the test phase matches the 11 to
-12 GB reached when the disk filled. Now the phase adds at most `$JOBS` folders
-of at most 0.4 GB, less the precompiled headers of the top-level and cocotb
-builds that `.ci/run` deletes before it.
+The build folder, compiler cache included, peaked at 3,458 MB. The whole run
+meets the half-hour aim on six cores. Lint, elab and test took 634 s against
+the aim of ten minutes, so that aim is missed by 34 s on six cores, and it has
+not been measured on eight. The longest step of the test phase is the build of
+`tb_storage` with coverage (600 CPU seconds, 458 s of wall time). The 30
+planted-fault builds took 2,474 CPU seconds, 114 to 142 s for the ingress and
+buffer rows, whose testbenches hold several instances of the faulty module.
 
-The cocotb test uses only the switch ports, so a build that makes only the top
-module public was tried. It halved the run but made the build longer by about as
-much, so the cocotb flags were left unchanged. The coverage instrumentation
-added 199 CPU seconds (41 percent) to the storage build and 44 percent to the
-six runs. Applied to both builds and all top-level runs of the eight-core run,
-that is about 500 CPU seconds, or 12 percent of its test phase. It replaces the
-separate coverage builds and reruns of `make coverage` (about 2,000 CPU
-seconds), so coverage is collected in CI.
+The unit testbench builds that set the length of earlier runs were cut
+without dropping a check. The egress unit testbench now runs its models in one
+clocked block, and the ingress unit testbench keeps them in a class, so
+Verilator no longer copies them into the test sequence at every wait. Built
+cold with `-j 2` on a loaded machine, the egress testbench went from 1,449 to
+125 CPU seconds and the ingress testbench from 658 to 127. Each planted-fault
+object folder is deleted once its run ends, so at most `$JOBS` of them are on
+disk at a time. Before that change a run kept all 30 (about 7 GB), and the
+disk filled. `make test` builds the top-level testbenches with coverage, which
+added 41 percent to the storage build, and `make coverage` then only merges the
+coverage files of those runs.
 
 ## Measured results
 
@@ -280,7 +240,7 @@ seconds), so coverage is collected in CI.
 | Flip-flop bits outside the macros | none given | storage 120,712, accelerator 81,337, commit 908eb1d | `make synth` |
 | Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains, commit 908eb1d | `make synth` |
 | Line and branch coverage of the top-level tests of both builds, no exclusions | 90 percent of lines and of branches, and the test plan's cover points | 95.6 percent of lines (2,940 of 3,075), 92.3 percent of branches (3,865 of 4,188), 60 of 60 cover points hit, from the 120 top-level runs of a clean-clone `bash .ci/run` of commit ffef2c9 | `make test`, `make coverage` |
-| `bash .ci/run`, 2 cores, empty compiler cache, commit dee2427 | 30 minutes for the whole run, 10 for lint, test and elab | 2,822 s for the whole run, 1,539 s for lint, elab and test | `bash .ci/run` |
+| `bash .ci/run`, clean clone, empty compiler cache, commit ffef2c9 | 30 minutes for the whole run, 10 for lint, test and elab | six cores: 1,209 s for the whole run, 634 s for lint, elab and test | `bash .ci/run` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
 | Murphi live-context model | under 5 minutes | 1,018,846 states in 131 s | `make model` |
 
@@ -305,7 +265,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Coverage per unit | weakness | The totals meet the 90 percent target, but the configuration unit (79.8 percent of lines, 72.5 percent of branches), the generator (87.8 percent of lines) and the routing unit (62.5 percent of branches) are below it on their own. The unhit lines are listed in `build/coverage/uncovered.txt` after a run and have not been gone through. |
 | `make formal` | partial | The ingress credit manager (depth 6) and the egress scheduler (depth 8) are bounded only, because k-induction of the credit manager gave no answer in 4 minutes. The credit counters do not wrap within that depth, and a planted fault in the credit manager's shrink step passes the depth-6 check, because a grow followed by a shrink needs about 9 cycles from reset. The scheduler bound covers one port source and the generator, not the weighted round robin between ports. Banks of 16 and 64 rows and the 1,024-line counter are not proved. The order queue's pop checks run in the proof only, because the queue cannot tell a drain of a closed port from a send. The credit manager checkers run in the ingress unit testbench, the buffer bank checkers in the buffer unit testbench and the order-queue checkers in the order-queue unit testbench. The scheduler, path and order-queue checkers are not bound into the egress unit testbench, because that testbench changes a partner's infinite-credit flags and jumps its credit limits while fc_limit_valid stays high, which the data link layer contract of the interface specification forbids and the checkers assume away. In a scratch build with those assumptions removed, seeds 1 to 3 of the egress unit testbench passed every other checker. |
 | Timing closure | check not complete | `make synth` meets 575 MHz at the slow corner in both builds, but after synthesis only. Placement, clock tree synthesis and routing are not part of the flow and have not been run. The worst hold slack before clock tree synthesis is -1.9 ps in both builds. |
-| CI time on eight cores | target missed | On eight cores `bash .ci/run` of commit 37124fc took 2,089 s for the whole run (15,276 s of CPU) and 685 s for lint, elab and test (test 634 s, planted faults 1,371 s), against 30 and 10 minutes. An earlier run of ece7c19, with a synthesis sharing the machine, took 1,839 s and 734 s but did not run two planted-fault rows. The egress unit testbench build (657 s of wall time) is the longest step of the test phase, and its six planted-fault rows cost about 6,000 s of CPU, because its test sequence compiles into four C++ files of 17 to 25 MB. Splitting that sequence into tasks that Verilator does not inline into one coroutine would cut both. |
-| CI time on two cores | target missed | On two cores `bash .ci/run` took 2,822 s for the whole run and 1,539 s for lint, elab and test, against 30 and 10 minutes. It used 5,433 CPU seconds. The largest costs are the 30 mutant builds (2,168 s, of which the 7 ingress rows took 1,482 s because each repeats a Verilator translation of the ingress testbench of 107 to 197 s) and the unit testbench builds of ingress (500 s) and egress (486 s). |
+| CI time for lint, elab and test | target missed | On six cores `bash .ci/run` of commit ffef2c9 took 634 s for lint, elab and test against the aim of ten minutes (see CI time). It has not been measured on eight cores. The build of `tb_storage` with coverage is the longest step. |
+| CI time on two cores | target missed | The six-core run used 5,660 CPU seconds, so on two cores the whole run takes at least 47 minutes against the half-hour aim. A two-core run of the current tree has not completed. An earlier tree took 2,822 s on two cores. |
 | Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The egress unit testbench showed this on seed 31, where its sources refilled every header-store entry they got back while the storage upstream port was closed, and the port had not drained 5,000 cycles after the close. Its sources now stop 1,000 cycles after a close, and a full close window checks the containment bound for the requests queued at the close instead. The interface specification (Containment) states this rule, so the RTL meets it, and a bound on the wait would need a change to the specification. The top-level model accepts both outcomes for a TLP toward a port near its link-up, in a window it derives from the TLP's sop and the TLPs it saw routed toward the closed port (see the verification document). The window rests on a routing time of at most 32 cycles after the sop, which the specification does not state, and a broadcast near a link-up is not given both outcomes, because the random tests send none. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof. A reader's wait for a bank is not bounded by a proof either. A reader refused in one cycle ranks first in the next, but two such readers can still meet on one bank, and reads of eligible banks give way in the cycle after a writer waited. An x8 egress keeps its beats back to back through two waiting reads of one TLP and pauses at a third, as the accelerator `random` run on seed 2 did before a refused reader ranked first. The accelerator `random_events` run on seed 2 paused the same way while the allocator stepped its bank order by one bank a cycle, which kept a writer on one bank for up to three lines in a row. Egress 0 read another TLP from the same banks in step, so egress 1 lost lines 3, 4 and 6 of an eight-line write. The step is now three banks, and that run passes, but nothing bounds the number of waiting reads in one TLP. |
