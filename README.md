@@ -228,11 +228,11 @@ coverage files of those runs.
 | The same with the shared pool held by the idle upstream posted class | at least 48 bytes per cycle | 54.0 bytes per cycle (test `throughput_pool_drained`) | `make test` |
 | Upstream posted data credits grown into the pool while the drives hold their credits | above the minimum of 256 | 572, with 128 lines allocated, shrinking to 500 at idle (test `throughput_pool_drained`) | `make test` |
 | Idle cut-through latency, worst port pair | at most 32 cycles | 30 cycles (storage, x4 to x8), 21 cycles (accelerator), test `latency` | `make test` |
-| Requests queued toward an egress whose path FIFOs are full at a containment, last one handed to the generator | within the 256 cycles of the containment bound, which also covers the completion leaving | 84 to 174 cycles after the close, with 98 to 394 TLPs queued (egress unit testbench, full close window, seeds 1 to 3, all four egresses) | `make test` |
-| Last completion owed after a stall trigger | at most 256 cycles | 43 cycles (test `stall_trigger`, both builds) | `make test` |
-| Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 10 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds) | `make test` |
-| Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 61 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds) | `make test` |
-| Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues), in the two-core `bash .ci/run` above | `make mutants` |
+| Requests queued toward an egress whose path FIFOs are full at a containment, last one handed to the generator | within the 256 cycles of the containment bound, which also covers the completion leaving | 79 to 176 cycles after the close, with 97 to 342 TLPs queued (egress unit testbench, full close window, seeds 1 to 3, all four egresses, clean-clone run of commit ffef2c9) | `make test` |
+| Last completion owed after a stall trigger | at most 256 cycles | 43 to 45 cycles (test `stall_trigger`, both builds, clean-clone run of commit ffef2c9) | `make test` |
+| Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 9 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds, clean-clone run of commit ffef2c9) | `make test` |
+| Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 59 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds, clean-clone run of commit ffef2c9) | `make test` |
+| Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues), in the clean-clone `bash .ci/run` of commit ffef2c9 | `make mutants` |
 | Formal checks at small sizes | every property proved or bounded as documented | 49 properties proved (order queue with FIFOs of 2, buffer bank of 8 rows), 162 bounded (order queue with all classes to depth 8, ingress credit manager to depth 6, egress scheduler to depth 8), 76 s wall and 82 s CPU on a loaded machine | `make formal` |
 | Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 293.6 ps, accelerator build 280.1 ps, 0 endpoints failing in either, measured on commit 908eb1d | `make synth` |
 | Slack of the loops named by the design review | at least 0 | scheduler 423.8 ps, bank allocation 359.3 ps, free bitmap 311.6 ps (storage); 399.6, 436.9 and 373.4 ps (accelerator), commit 908eb1d | `make synth` |
