@@ -787,12 +787,10 @@ counts the cycles in which its event happened at least once.
 Results
 ~~~~~~~
 
-One ``make coverage`` with ``JOBS=2`` built both tops and ran every test
-of ``dv/tests.txt``. Its run pool was ended from outside by a SIGTERM after
-72 of the 109 runs, so the other 37 were run with the same command and
-binaries, and the figures below were reported from all 109 coverage files
-with ``COVERAGE_DAT=build/coverage/dat make coverage``. Every one of the 109
-runs passed. No line range is excluded.
+The figures below come from the coverage phase of a clean-clone
+``bash .ci/run`` of commit ffef2c9, which merged the coverage files of the 120
+top-level runs of ``make test``. Every run passed, and no line range is
+excluded.
 
 .. list-table::
    :header-rows: 1
@@ -803,41 +801,20 @@ runs passed. No line range is excluded.
      - Make target
    * - RTL lines hit
      - 90%
-     - 95.4% (2,927 of 3,067)
+     - 95.6% (2,940 of 3,075)
      - ``make coverage``
    * - RTL branches hit
      - 90%
-     - 92.1% (3,831 of 4,158)
+     - 92.3% (3,865 of 4,188)
      - ``make coverage``
    * - Cover points hit
      - every point
-     - 57 of 60
+     - 60 of 60
      - ``make coverage``
 
-The target is therefore missed, and ``make coverage`` fails. Three points are
-hit by no test:
-
-* ``message_err_cor`` and ``message_err_fatal``, because no test enables
-  correctable or fatal error reporting in Device Control or SERR# Enable.
-  Only ``config_write_passes_posted`` enables reporting, and it builds
-  ERR_NONFATAL.
-* ``error_message_forwarded``, because no test sets SERR# Enable in a
-  downstream bridge's Bridge Control. The error messages that ``unsupported``
-  sends from the drives are dropped with an ERROR_MSG record.
-
-``link_down_write_from_drive`` is hit only by ``truncated_tlp``. In
-``link_down_cut_through`` the drive's link goes down after 8 of 17 beats
-(storage build), before port 0 has started the write, so that test does not
-reach cut-through in the drive-to-host direction. Per unit, the configuration
-unit (79.8% of lines, 72.5% of branches) and the routing unit (61.7% of
+The error signalling points (``message_err_cor``, ``message_err_fatal`` and
+``error_message_forwarded``) are hit by ``error_messages`` alone, and
+``link_down_write_from_drive`` by ``link_down_cut_through`` and
+``truncated_tlp``. Per unit, the configuration unit (79.8% of lines, 72.5% of
+branches), the generator (87.8% of lines) and the routing unit (62.5% of
 branches) are below 90%, although the totals meet it.
-
-These figures were measured before ``error_messages`` was added and before
-``link_down_cut_through`` waited for port 0 to start the write, and
-``make coverage`` has not been run since. The storage top was built as
-``make coverage`` builds it and run on seed 1 of the two tests alone. In
-``error_messages`` the points counted 6 (``message_err_cor``), 13
-(``message_err_nonfatal``), 14 (``message_err_fatal``) and 4
-(``error_message_forwarded``) cycles, and in ``link_down_cut_through``
-``link_down_write_from_drive`` and ``tx_nullified_upstream`` counted 1 each.
-The accelerator build was not run with coverage.
