@@ -197,6 +197,7 @@ module qps_tb_egress_env
   int                 data_limit     [QPS_CLASSES];
   bit                 hdr_infinite   [QPS_CLASSES];
   bit                 data_infinite  [QPS_CLASSES];
+  bit                 infinite_next;
   longint             return_cycle   [          $];
   int                 return_cls     [          $];
   int                 return_data    [          $];
@@ -573,11 +574,12 @@ module qps_tb_egress_env
     for (int c = 0; c < QPS_CLASSES; c++) begin
       hdr_consumed[c] = 0;
       data_consumed[c] = 0;
-      hdr_infinite[c] = ($urandom_range(4) == 0);
-      data_infinite[c] = ($urandom_range(4) == 0);
+      hdr_infinite[c] = infinite_next || ($urandom_range(4) == 0);
+      data_infinite[c] = infinite_next || ($urandom_range(4) == 0);
       hdr_limit[c] = hdr_infinite[c] ? 0 : $urandom_range(2, 24);
       data_limit[c] = data_infinite[c] ? 0 : $urandom_range(64, 400);
     end
+    infinite_next = 1'b0;
     return_cycle.delete();
     return_cls.delete();
     return_data.delete();
@@ -1156,6 +1158,45 @@ module qps_tb_egress_env
     drain(first, idle_transmit, failure);
   endtask
 
+  // Re-initialize the partner's flow control with new flags and limits
+  // The flags may change only while fc_limit_valid is low, and the egress clears its consumed
+  // counts then, so the transmit side must be idle first to carry no credit over.
+  task automatic renew_credits(bit hdr_inf, bit data_inf, int hdr_start, int data_start);
+    int guard = 0;
+    bit same = 1'b1;
+    for (int c = 0; c < QPS_CLASSES; c++)
+    if (hdr_infinite[c] != hdr_inf || data_infinite[c] != data_inf) same = 1'b0;
+    if (same && hdr_inf && data_inf) return;
+
+    // Wait for an idle transmit side
+    while ((tx_valid || tx_tlp >= 0) && guard < 20000) begin
+      tick();
+      guard++;
+    end
+    check(!tx_valid && tx_tlp < 0, "transmit side not idle for a credit re-initialization");
+
+    // Drop fc_limit_valid, change the credits, then raise it
+    fc_limit_valid = 1'b0;
+    repeat (4) tick();
+    for (int c = 0; c < QPS_CLASSES; c++) begin
+      hdr_consumed[c] = 0;
+      data_consumed[c] = 0;
+      hdr_infinite[c] = hdr_inf;
+      data_infinite[c] = data_inf;
+      hdr_limit[c] = hdr_inf ? 0 : hdr_start;
+      data_limit[c] = data_inf ? 0 : data_start;
+    end
+    return_cycle.delete();
+    return_cls.delete();
+    return_data.delete();
+    drive_credits();
+    tick();
+    fc_limit_valid = 1'b1;
+    $display("egress %s port %0d: credits re-initialized at cycle %0d (header %s, data %s)", NAME,
+             PORT, cycle, hdr_inf ? "infinite" : $sformatf("%0d", hdr_start),
+             data_inf ? "infinite" : $sformatf("%0d", data_start));
+  endtask
+
   // Keep the given sources full and compare their shares with the weights
   task automatic share_window(int sources[$], int weights[$], int payload_dw, int window);
     int weight_sum;
@@ -1179,10 +1220,7 @@ module qps_tb_egress_env
       src_speed[s]  = 5;
       link_speed[s] = 4'd5;
     end
-    for (int c = 0; c < QPS_CLASSES; c++) begin
-      hdr_infinite[c]  = 1'b1;
-      data_infinite[c] = 1'b1;
-    end
+    renew_credits(1'b1, 1'b1, 0, 0);
     fixed_payload = payload_dw;
     ready_percent = 20;
     grant_percent = 100;
@@ -1244,11 +1282,7 @@ module qps_tb_egress_env
     // Settle, then leave each class one header credit
     drain(0, 1'b1, "bank wait window did not start from an idle egress");
     repeat (110) tick();
-    for (int c = 0; c < QPS_CLASSES; c++) begin
-      hdr_infinite[c]  = 1'b0;
-      data_infinite[c] = 1'b1;
-      hdr_limit[c] = (hdr_consumed[c] + 1) & 8'hff;
-    end
+    renew_credits(1'b0, 1'b1, 1, 0);
     for (int s = 0; s < NSRC; s++) begin
       src_on[s]  = 1'b1;
       src_gap[s] = $urandom_range(0, 20);
@@ -1284,7 +1318,7 @@ module qps_tb_egress_env
              NAME, PORT, started, buffered, waited, BANK_WAITS, gapped);
     check(waited >= 20, $sformatf("bank wait window gave %0d TLPs their waiting reads", waited));
     check(gapped == 0, $sformatf("%0d TLPs paused in the bank wait window", gapped));
-    for (int c = 0; c < QPS_CLASSES; c++) hdr_infinite[c] = 1'b1;
+    renew_credits(1'b1, 1'b1, 0, 0);
   endtask
 
   // Sources at their link rates, everything else at full speed: no TLP may pause
@@ -1303,10 +1337,7 @@ module qps_tb_egress_env
       src_speed[s]  = 5 - (($urandom_range(3) == 0) ? $urandom_range(1, 3) : 0);
       link_speed[s] = 4'(src_speed[s]);
     end
-    for (int c = 0; c < QPS_CLASSES; c++) begin
-      hdr_infinite[c]  = 1'b1;
-      data_infinite[c] = 1'b1;
-    end
+    renew_credits(1'b1, 1'b1, 0, 0);
     ready_percent = 100;
     grant_percent = 100;
     line_grant_percent = 100;
@@ -1355,10 +1386,7 @@ module qps_tb_egress_env
       src_on[s]  = (s != GEN);
       src_gap[s] = $urandom_range(0, 4);
     end
-    for (int c = 0; c < QPS_CLASSES; c++) begin
-      hdr_infinite[c]  = 1'b1;
-      data_infinite[c] = 1'b1;
-    end
+    renew_credits(1'b1, 1'b1, 0, 0);
     grant_percent = 100;
     line_grant_percent = 100;
     pairs_before = n_bad_pairs;
@@ -1398,10 +1426,7 @@ module qps_tb_egress_env
       src_on[s]  = 1'b1;
       src_gap[s] = 0;
     end
-    for (int c = 0; c < QPS_CLASSES; c++) begin
-      hdr_infinite[c]  = 1'b1;
-      data_infinite[c] = 1'b1;
-    end
+    renew_credits(1'b1, 1'b1, 0, 0);
     ready_percent = 0;
     grant_percent = 100;
     line_grant_percent = 100;
@@ -1422,6 +1447,9 @@ module qps_tb_egress_env
     closed_at = cycle;
     guard = 0;
     drained_before = 1'b0;
+
+    // Keep the link down for at least two cycles before the reopen, even when the egress drains
+    // first, because the reopen brings new credit flags
     do begin
       if (cycle == closed_at + 12) begin
         link_up = 1'b0;
@@ -1430,7 +1458,7 @@ module qps_tb_egress_env
       drained_before = drained;
       tick();
       guard++;
-    end while (!(drained && drained_before) && guard < 5000);
+    end while ((!(drained && drained_before) || cycle <= closed_at + 14) && guard < 5000);
     check(drained && drained_before, "full close window did not drain");
 
     // Requests queued at the close
@@ -1451,8 +1479,12 @@ module qps_tb_egress_env
     port_open = 1'b1;
     port_contained = 1'b0;
     link_up = 1'b1;
-    fc_limit_valid = 1'b1;
+
+    // Drive the new credits with the rise of fc_limit_valid, because the models drive them only
+    // at the next falling edge
     reset_credits();
+    drive_credits();
+    fc_limit_valid = 1'b1;
     close_bounded = 1'b0;
     gen_ready_percent = 70;
     ready_percent = 100;
@@ -1502,6 +1534,7 @@ module qps_tb_egress_env
     n_bad_pairs = 0;
     last_bad_release = -10;
     head_window = 1'b0;
+    infinite_next = 1'b0;
     if (!$value$plusargs("closed_traffic=%d", closed_traffic)) closed_traffic = CLOSED_TRAFFIC;
     lines_free = QPS_LINES;
     fixed_payload = 0;
@@ -1591,12 +1624,10 @@ module qps_tb_egress_env
       src_speed[s]  = ($urandom_range(5) == 0) ? 2 : 5;
       link_speed[s] = 4'(src_speed[s]);
     end
-    if (port_state == PORT_OPEN && $urandom_range(3) == 0) begin
-      for (int c = 0; c < QPS_CLASSES; c++) begin
-        hdr_infinite[c]  = 1'b1;
-        data_infinite[c] = 1'b1;
-      end
-    end
+
+    // Ask for infinite credits at the next link-up, because the partner advertises them only at
+    // flow-control initialization
+    if ($urandom_range(3) == 0) infinite_next = 1'b1;
   endfunction
 
   // Clear the models and every input the sources drive, as a reset does
@@ -1679,7 +1710,10 @@ module qps_tb_egress_env
         port_contained = 1'b0;
         link_up = 1'b1;
         fc_limit_valid = 1'b1;
+
+        // Drive the new credits now, because the traffic may end in this cycle and skip the step
         reset_credits();
+        drive_credits();
         next_close = cycle + 2000 + $urandom_range(4000);
         close_bounded = 1'b0;
       end
