@@ -263,7 +263,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Progress check of the random tests | weakness | The progress check of `random_events` counts a transmit beat on any port as progress, so a port whose receive queue never gets credits while other ports keep moving is not flagged by it. The accelerator run on seed 4 showed this before a testbench fault in its reserved-type requests was fixed: it failed only through the "traffic did not settle" checks and then the wall-clock limit of the runner, not through the cycle watchdog. |
 | Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
 | Coverage per unit | weakness | The totals meet the 90 percent target, but the configuration unit (79.8 percent of lines, 72.5 percent of branches), the generator (87.8 percent of lines) and the routing unit (62.5 percent of branches) are below it on their own. The unhit lines are listed in `build/coverage/uncovered.txt` after a run and have not been gone through. |
-| `make formal` | partial | The ingress credit manager (depth 6) and the egress scheduler (depth 8) are bounded only, because k-induction of the credit manager gave no answer in 4 minutes. The credit counters do not wrap within that depth, and a planted fault in the credit manager's shrink step passes the depth-6 check, because a grow followed by a shrink needs about 9 cycles from reset. The scheduler bound covers one port source and the generator, not the weighted round robin between ports. Banks of 16 and 64 rows and the 1,024-line counter are not proved. The order queue's pop checks run in the proof only, because the queue cannot tell a drain of a closed port from a send. The credit manager checkers run in the ingress unit testbench, the buffer bank checkers in the buffer unit testbench and the order-queue checkers in the order-queue unit testbench. The scheduler, path and order-queue checkers are not bound into the egress unit testbench, because that testbench changes a partner's infinite-credit flags and jumps its credit limits while fc_limit_valid stays high, which the data link layer contract of the interface specification forbids and the checkers assume away. In a scratch build with those assumptions removed, seeds 1 to 3 of the egress unit testbench passed every other checker. |
+| `make formal` | partial | The ingress credit manager (depth 6) and the egress scheduler (depth 8) are bounded only, because k-induction of the credit manager gave no answer in 4 minutes. The credit counters do not wrap within that depth, and a planted fault in the credit manager's shrink step passes the depth-6 check, because a grow followed by a shrink needs about 9 cycles from reset. The scheduler bound covers one port source and the generator, not the weighted round robin between ports. Banks of 16 and 64 rows and the 1,024-line counter are not proved. The order queue's pop checks run in the proof only, because the queue cannot tell a drain of a closed port from a send. The credit manager checkers run in the ingress unit testbench, the buffer bank checkers in the buffer unit testbench and the order-queue checkers in the order-queue unit testbench. The scheduler, path and order-queue checkers run in the egress unit testbench, which now changes a partner's infinite-credit flags and limits only while fc_limit_valid is low, as the data link layer contract of the interface specification requires. Its random traffic phases therefore take new flags only at a reopen or reset, and credit flags are not changed under traffic. |
 | Timing closure | check not complete | `make synth` meets 575 MHz at the slow corner in both builds, but after synthesis only. Placement, clock tree synthesis and routing are not part of the flow and have not been run. The worst hold slack before clock tree synthesis is -1.9 ps in both builds. |
 | CI time for lint, elab and test | target missed | On six cores `bash .ci/run` of commit ffef2c9 took 634 s for lint, elab and test against the aim of ten minutes (see CI time). It has not been measured on eight cores. The build of `tb_storage` with coverage is the longest step. |
 | CI time on two cores | target missed | The six-core run used 5,660 CPU seconds, so on two cores the whole run takes at least 47 minutes against the half-hour aim. A two-core run of the current tree has not completed. An earlier tree took 2,822 s on two cores. |
