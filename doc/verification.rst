@@ -614,37 +614,32 @@ Simulation twins
        builds
      - runs in ``make test``
    * - ``qps_ingress_credit_props``
-     - ``dv/sva/qps_ingress_credit_bind.sv``, for the ingress unit testbench
-     - not in a test list yet, see below
-   * - ``qps_egress_sched_props``
-     - ``dv/sva/qps_egress_sched_bind.sv``, for the egress unit testbench
-     - not in a test list yet, see below
+     - ingress unit testbench (``dv/unit/ingress/files.f``), all three
+       ingress instances
+     - runs in ``make test``
+   * - ``qps_egress_sched_props``, ``qps_path_props``,
+       ``qps_order_queue_props``
+     - egress unit testbench (``dv/unit/egress/files.f``), all four egress
+       instances
+     - runs in ``make test``
 
 
-The ingress unit testbench with the credit checker bound in passed seeds 1
-to 3 in a build outside the test list. Its first run failed
-``count_max_payload``, an assumption that a counted TLP carries at most 32
-data credits. A malformed TLP is counted by its Length field, so the
-assumption now allows 256. The egress unit testbench with the order-queue and
-scheduler checkers bound in failed ``ok_has_head`` in its first run on seeds
-1 and 2. The egress hides a posted INTx head from the scheduler by clearing
-its valid flag but not its order flag, which the scheduler never reads alone,
-so that assumption was dropped. The next run stopped on ``pick_bound`` on
-seeds 2 and 3, where the upstream egress of the accelerator build served port
-2 between the picks of port 1. The property then bounded each port on its own,
-which the round robin between ports does not promise, and it now waits for the
-other ports to be idle. With that change seeds 1 to 3 stop on
-``infinite_steady`` at the first phase change of the testbench. The testbench
-sets the infinite flags of the partner while its credit valid stays high, and
-its bank wait window turns an infinite type finite with a new limit, which
-also breaks the ``limit_*_forward`` assumptions. The interface specification
-fixes the infinite flags at FC initialization, so the assumptions stand, and
-the checkers stay out of the egress file list until the testbench meets them.
-A throwaway build with ``infinite_steady`` and the six ``limit_*_forward``
-assumptions removed first stopped on ``restore_hdr_held``, because the held
-credit count of the checker was 9 bits wide and wrapped after 512 picks of
-one class. The held counts are now 32 bits wide, and that build then passed
-seeds 1 to 3 with every other order-queue, path and scheduler check in place.
+The first runs of the bound checkers failed on wrong assumptions and on
+testbench faults, not on the RTL. The credit checker assumed that a counted
+TLP carries at most 32 data credits, but a malformed TLP is counted by its
+Length field, so the assumption allows 256. The scheduler checker assumed that
+a head with its order flag set is valid, but the egress hides a posted INTx
+head from the scheduler by clearing only its valid flag, so that assumption
+was dropped. ``pick_bound`` bounded each port on its own, which the round
+robin between ports does not promise, so it now holds only while the other
+ports are idle. The held credit count of the checker was 9 bits wide and
+wrapped after 512 picks of one class, so it is 32 bits wide. The egress unit
+testbench set the infinite flags of the partner and moved its limits backward
+while the credit valid stayed high, which the interface specification forbids
+(``infinite_steady``, ``limit_*_forward``). It now changes them only while
+fc_limit_valid is low, at a reopen, a reset or a re-initialization before a
+window, so its random traffic phases no longer see flags change under
+traffic.
 
 Coverage
 --------
