@@ -234,11 +234,11 @@ coverage files of those runs.
 | Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 59 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds, clean-clone run of commit ffef2c9) | `make test` |
 | Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues), in the clean-clone `bash .ci/run` of commit ffef2c9 | `make mutants` |
 | Formal checks at small sizes | every property proved or bounded as documented | 49 properties proved (order queue with FIFOs of 2, buffer bank of 8 rows), 162 bounded (order queue with all classes to depth 8, ingress credit manager to depth 6, egress scheduler to depth 8), 76 s wall and 82 s CPU on a loaded machine | `make formal` |
-| Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 293.6 ps, accelerator build 280.1 ps, 0 endpoints failing in either, measured on commit 908eb1d | `make synth` |
-| Slack of the loops named by the design review | at least 0 | scheduler 423.8 ps, bank allocation 359.3 ps, free bitmap 311.6 ps (storage); 399.6, 436.9 and 373.4 ps (accelerator), commit 908eb1d | `make synth` |
-| Cells and macros after synthesis | none given | storage 850,479 cells, 166,150 um2, 60 macros; accelerator 588,270 cells, 129,491 um2, 50 macros, commit 908eb1d | `make synth` |
-| Flip-flop bits outside the macros | none given | storage 120,712, accelerator 81,337, commit 908eb1d | `make synth` |
-| Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains, commit 908eb1d | `make synth` |
+| Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 176.3 ps, accelerator build 310.7 ps, 0 endpoints failing in either, on the RTL of commit 517b7a2 (the RTL has not changed since) | `make synth` |
+| Slack of the loops named by the design review | at least 0 | scheduler 401.8 ps, bank allocation 328.6 ps, free bitmap 287.5 ps (storage); 408.1, 364.4 and 337.2 ps (accelerator), RTL of commit 517b7a2 | `make synth` |
+| Cells and macros after synthesis | none given | storage 850,549 cells, 166,164 um2, 60 macros; accelerator 588,221 cells, 129,533 um2, 50 macros, RTL of commit 517b7a2 | `make synth` |
+| Flip-flop bits outside the macros | none given | storage 120,713, accelerator 81,338, RTL of commit 517b7a2 | `make synth` |
+| Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains, RTL of commit 517b7a2 | `make synth` |
 | Line and branch coverage of the top-level tests of both builds, no exclusions | 90 percent of lines and of branches, and the test plan's cover points | 95.6 percent of lines (2,940 of 3,075), 92.3 percent of branches (3,865 of 4,188), 60 of 60 cover points hit, from the 120 top-level runs of a clean-clone `bash .ci/run` of commit ffef2c9 | `make test`, `make coverage` |
 | `bash .ci/run`, clean clone, empty compiler cache, commit ffef2c9 | 30 minutes for the whole run, 10 for lint, test and elab | six cores: 1,209 s for the whole run, 634 s for lint, elab and test | `bash .ci/run` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
