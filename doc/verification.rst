@@ -783,7 +783,7 @@ Results
 ~~~~~~~
 
 The figures below come from the coverage phase of a clean-clone
-``bash .ci/run`` of commit ffef2c9, which merged the coverage files of the 120
+``bash .ci/run`` of commit d602dc7, which merged the coverage files of the 120
 top-level runs of ``make test``. Every run passed, and no line range is
 excluded.
 

@@ -185,28 +185,27 @@ of one unit.
 ### CI time
 
 The last complete run of `bash .ci/run` was on a clean clone of commit
-ffef2c9, with an empty `HOME` and an empty compiler cache, on six cores
-(`taskset -c 0-5`, `JOBS=6`) while two synthesis runs held the other two
-cores (load average 7 to 10). It ended with `179 passed, 0 failed`. The
-commits after it change only README.md.
+d602dc7, with an empty `HOME` and an empty compiler cache, on six cores
+(`taskset -c 2-7`, `JOBS=6`) while a two-core run of the same script held the
+other two cores (load average 3 to 8). It ended with `179 passed, 0 failed`.
 
 | Phase | Make target | Wall time | CPU time |
 |---|---|---|---|
-| Lint | `make lint` | 33 s | 54 s |
-| Elaboration | `make elab` | 30 s | 59 s |
-| Formal | `make formal` | 34 s | 64 s |
-| Tests | `make test` | 571 s | 2,774 s |
-| Coverage report | `make coverage` | 8 s | 8 s |
-| Planted faults | `make mutants` | 531 s | 2,701 s |
-| Whole run | `bash .ci/run` | 1,209 s | 5,660 s |
+| Lint | `make lint` | 28 s | 46 s |
+| Elaboration | `make elab` | 31 s | 59 s |
+| Formal | `make formal` | 40 s | 69 s |
+| Tests | `make test` | 540 s | 3,100 s |
+| Coverage report | `make coverage` | 10 s | 9 s |
+| Planted faults | `make mutants` | 541 s | 3,200 s |
+| Whole run | `bash .ci/run` | 1,190 s | 6,483 s |
 
-The build folder, compiler cache included, peaked at 3,458 MB. The whole run
-meets the half-hour aim on six cores. Lint, elab and test took 634 s against
-the aim of ten minutes, so that aim is missed by 34 s on six cores, and it has
-not been measured on eight. The longest step of the test phase is the build of
-`tb_storage` with coverage (600 CPU seconds, 458 s of wall time). The 30
-planted-fault builds took 2,474 CPU seconds, 114 to 142 s for the ingress and
-buffer rows, whose testbenches hold several instances of the faulty module.
+The build folder, compiler cache included, peaked at 3,559 MB. On six cores
+the whole run meets the half-hour aim, and lint, elab and test took 599 s
+against the aim of ten minutes. The longest step of the test phase is the
+build of `tb_storage` with coverage (676 CPU seconds, 446 s of wall time). The
+30 planted-fault builds took 2,936 CPU seconds, up to 149 s each, because a
+fault changes the generated code of every instance of its module in the unit
+testbench.
 
 The unit testbench builds that set the length of earlier runs were cut
 without dropping a check. The egress unit testbench now runs its models in one
@@ -228,19 +227,19 @@ coverage files of those runs.
 | The same with the shared pool held by the idle upstream posted class | at least 48 bytes per cycle | 54.0 bytes per cycle (test `throughput_pool_drained`) | `make test` |
 | Upstream posted data credits grown into the pool while the drives hold their credits | above the minimum of 256 | 572, with 128 lines allocated, shrinking to 500 at idle (test `throughput_pool_drained`) | `make test` |
 | Idle cut-through latency, worst port pair | at most 32 cycles | 30 cycles (storage, x4 to x8), 21 cycles (accelerator), test `latency` | `make test` |
-| Requests queued toward an egress whose path FIFOs are full at a containment, last one handed to the generator | within the 256 cycles of the containment bound, which also covers the completion leaving | 79 to 176 cycles after the close, with 97 to 342 TLPs queued (egress unit testbench, full close window, seeds 1 to 3, all four egresses, clean-clone run of commit ffef2c9) | `make test` |
-| Last completion owed after a stall trigger | at most 256 cycles | 43 to 45 cycles (test `stall_trigger`, both builds, clean-clone run of commit ffef2c9) | `make test` |
-| Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 9 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds, clean-clone run of commit ffef2c9) | `make test` |
-| Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 59 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds, clean-clone run of commit ffef2c9) | `make test` |
-| Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues), in the clean-clone `bash .ci/run` of commit ffef2c9 | `make mutants` |
+| Requests queued toward an egress whose path FIFOs are full at a containment, last one handed to the generator | within the 256 cycles of the containment bound, which also covers the completion leaving | 82 to 175 cycles after the close, with 100 to 344 TLPs queued (egress unit testbench, full close window, seeds 1 to 3, all four egresses, clean-clone run of commit d602dc7) | `make test` |
+| Last completion owed after a stall trigger | at most 256 cycles | 43 to 45 cycles (test `stall_trigger`, both builds, clean-clone run of commit d602dc7) | `make test` |
+| Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 9 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds, clean-clone run of commit d602dc7) | `make test` |
+| Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 59 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds, clean-clone run of commit d602dc7) | `make test` |
+| Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues), in the clean-clone `bash .ci/run` of commit d602dc7 | `make mutants` |
 | Formal checks at small sizes | every property proved or bounded as documented | 49 properties proved (order queue with FIFOs of 2, buffer bank of 8 rows), 162 bounded (order queue with all classes to depth 8, ingress credit manager to depth 6, egress scheduler to depth 8), 76 s wall and 82 s CPU on a loaded machine | `make formal` |
 | Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 176.3 ps, accelerator build 310.7 ps, 0 endpoints failing in either, on the RTL of commit 517b7a2 (the RTL has not changed since) | `make synth` |
 | Slack of the loops named by the design review | at least 0 | scheduler 401.8 ps, bank allocation 328.6 ps, free bitmap 287.5 ps (storage); 408.1, 364.4 and 337.2 ps (accelerator), RTL of commit 517b7a2 | `make synth` |
 | Cells and macros after synthesis | none given | storage 850,549 cells, 166,164 um2, 60 macros; accelerator 588,221 cells, 129,533 um2, 50 macros, RTL of commit 517b7a2 | `make synth` |
 | Flip-flop bits outside the macros | none given | storage 120,713, accelerator 81,338, RTL of commit 517b7a2 | `make synth` |
 | Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains, RTL of commit 517b7a2 | `make synth` |
-| Line and branch coverage of the top-level tests of both builds, no exclusions | 90 percent of lines and of branches, and the test plan's cover points | 95.6 percent of lines (2,940 of 3,075), 92.3 percent of branches (3,865 of 4,188), 60 of 60 cover points hit, from the 120 top-level runs of a clean-clone `bash .ci/run` of commit ffef2c9 | `make test`, `make coverage` |
-| `bash .ci/run`, clean clone, empty compiler cache, commit ffef2c9 | 30 minutes for the whole run, 10 for lint, test and elab | six cores: 1,209 s for the whole run, 634 s for lint, elab and test | `bash .ci/run` |
+| Line and branch coverage of the top-level tests of both builds, no exclusions | 90 percent of lines and of branches, and the test plan's cover points | 95.6 percent of lines (2,940 of 3,075), 92.3 percent of branches (3,865 of 4,188), 60 of 60 cover points hit, from the 120 top-level runs of a clean-clone `bash .ci/run` of commit d602dc7 | `make test`, `make coverage` |
+| `bash .ci/run`, clean clone, empty compiler cache, commit d602dc7 | 30 minutes for the whole run, 10 for lint, test and elab | six cores: 1,190 s for the whole run, 599 s for lint, elab and test | `bash .ci/run` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
 | Murphi live-context model | under 5 minutes | 1,018,846 states in 131 s | `make model` |
 
@@ -265,7 +264,6 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Coverage per unit | weakness | The totals meet the 90 percent target, but the configuration unit (79.8 percent of lines, 72.5 percent of branches), the generator (87.8 percent of lines) and the routing unit (62.5 percent of branches) are below it on their own. The unhit lines are listed in `build/coverage/uncovered.txt` after a run and have not been gone through. |
 | `make formal` | partial | The ingress credit manager (depth 6) and the egress scheduler (depth 8) are bounded only, because k-induction of the credit manager gave no answer in 4 minutes. The credit counters do not wrap within that depth, and a planted fault in the credit manager's shrink step passes the depth-6 check, because a grow followed by a shrink needs about 9 cycles from reset. The scheduler bound covers one port source and the generator, not the weighted round robin between ports. Banks of 16 and 64 rows and the 1,024-line counter are not proved. The order queue's pop checks run in the proof only, because the queue cannot tell a drain of a closed port from a send. The credit manager checkers run in the ingress unit testbench, the buffer bank checkers in the buffer unit testbench and the order-queue checkers in the order-queue unit testbench. The scheduler, path and order-queue checkers run in the egress unit testbench, which now changes a partner's infinite-credit flags and limits only while fc_limit_valid is low, as the data link layer contract of the interface specification requires. Its random traffic phases therefore take new flags only at a reopen or reset, and credit flags are not changed under traffic. |
 | Timing closure | check not complete | `make synth` meets 575 MHz at the slow corner in both builds, but after synthesis only. Placement, clock tree synthesis and routing are not part of the flow and have not been run. The worst hold slack before clock tree synthesis is -1.9 ps in both builds. |
-| CI time for lint, elab and test | target missed | On six cores `bash .ci/run` of commit ffef2c9 took 634 s for lint, elab and test against the aim of ten minutes (see CI time). It has not been measured on eight cores. The build of `tb_storage` with coverage is the longest step. |
 | CI time on two cores | target missed | The six-core run used 5,660 CPU seconds, so on two cores the whole run takes at least 47 minutes against the half-hour aim. A two-core run of the current tree has not completed. An earlier tree took 2,822 s on two cores. |
 | Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The egress unit testbench showed this on seed 31, where its sources refilled every header-store entry they got back while the storage upstream port was closed, and the port had not drained 5,000 cycles after the close. Its sources now stop 1,000 cycles after a close, and a full close window checks the containment bound for the requests queued at the close instead. The interface specification (Containment) states this rule, so the RTL meets it, and a bound on the wait would need a change to the specification. The top-level model accepts both outcomes for a TLP toward a port near its link-up, in a window it derives from the TLP's sop and the TLPs it saw routed toward the closed port (see the verification document). The window rests on a routing time of at most 32 cycles after the sop, which the specification does not state, and a broadcast near a link-up is not given both outcomes, because the random tests send none. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof. A reader's wait for a bank is not bounded by a proof either. A reader refused in one cycle ranks first in the next, but two such readers can still meet on one bank, and reads of eligible banks give way in the cycle after a writer waited. An x8 egress keeps its beats back to back through two waiting reads of one TLP and pauses at a third, as the accelerator `random` run on seed 2 did before a refused reader ranked first. The accelerator `random_events` run on seed 2 paused the same way while the allocator stepped its bank order by one bank a cycle, which kept a writer on one bank for up to three lines in a row. Egress 0 read another TLP from the same banks in step, so egress 1 lost lines 3, 4 and 6 of an eight-line write. The step is now three banks, and that run passes, but nothing bounds the number of waiting reads in one TLP. |
