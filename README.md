@@ -199,6 +199,9 @@ other two cores (load average 3 to 8). It ended with `179 passed, 0 failed`.
 | Planted faults | `make mutants` | 541 s | 3,200 s |
 | Whole run | `bash .ci/run` | 1,190 s | 6,483 s |
 
+A two-core run of commit eb720f7 beside it took 3,038 s for the whole run and
+1,491 s for lint, elab and test (see known issues).
+
 The build folder, compiler cache included, peaked at 3,559 MB. On six cores
 the whole run meets the half-hour aim, and lint, elab and test took 599 s
 against the aim of ten minutes. The longest step of the test phase is the
@@ -264,6 +267,6 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Coverage per unit | weakness | The totals meet the 90 percent target, but the configuration unit (79.8 percent of lines, 72.5 percent of branches), the generator (87.8 percent of lines) and the routing unit (62.5 percent of branches) are below it on their own. The unhit lines are listed in `build/coverage/uncovered.txt` after a run and have not been gone through. |
 | `make formal` | partial | The ingress credit manager (depth 6) and the egress scheduler (depth 8) are bounded only, because k-induction of the credit manager gave no answer in 4 minutes. The credit counters do not wrap within that depth, and a planted fault in the credit manager's shrink step passes the depth-6 check, because a grow followed by a shrink needs about 9 cycles from reset. The scheduler bound covers one port source and the generator, not the weighted round robin between ports. Banks of 16 and 64 rows and the 1,024-line counter are not proved. The order queue's pop checks run in the proof only, because the queue cannot tell a drain of a closed port from a send. The credit manager checkers run in the ingress unit testbench, the buffer bank checkers in the buffer unit testbench and the order-queue checkers in the order-queue unit testbench. The scheduler, path and order-queue checkers run in the egress unit testbench, which now changes a partner's infinite-credit flags and limits only while fc_limit_valid is low, as the data link layer contract of the interface specification requires. Its random traffic phases therefore take new flags only at a reopen or reset, and credit flags are not changed under traffic. |
 | Timing closure | check not complete | `make synth` meets 575 MHz at the slow corner in both builds, but after synthesis only. Placement, clock tree synthesis and routing are not part of the flow and have not been run. The worst hold slack before clock tree synthesis is -1.9 ps in both builds. |
-| CI time on two cores | target missed | The six-core run used 5,660 CPU seconds, so on two cores the whole run takes at least 47 minutes against the half-hour aim. A two-core run of the current tree has not completed. An earlier tree took 2,822 s on two cores. |
+| CI time on two cores | target missed | On two cores (`taskset -c 0,1`, so `JOBS` was 2) a clean-clone `bash .ci/run` of commit eb720f7, which differs from the final tree only in the egress unit testbench and documents, took 3,038 s for the whole run (5,991 s of CPU) and 1,491 s for lint, elab and test, against 30 and 10 minutes. It passed with `179 passed, 0 failed`, and its build folder peaked at 3,244 MB. |
 | Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The egress unit testbench showed this on seed 31, where its sources refilled every header-store entry they got back while the storage upstream port was closed, and the port had not drained 5,000 cycles after the close. Its sources now stop 1,000 cycles after a close, and a full close window checks the containment bound for the requests queued at the close instead. The interface specification (Containment) states this rule, so the RTL meets it, and a bound on the wait would need a change to the specification. The top-level model accepts both outcomes for a TLP toward a port near its link-up, in a window it derives from the TLP's sop and the TLPs it saw routed toward the closed port (see the verification document). The window rests on a routing time of at most 32 cycles after the sop, which the specification does not state, and a broadcast near a link-up is not given both outcomes, because the random tests send none. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof. A reader's wait for a bank is not bounded by a proof either. A reader refused in one cycle ranks first in the next, but two such readers can still meet on one bank, and reads of eligible banks give way in the cycle after a writer waited. An x8 egress keeps its beats back to back through two waiting reads of one TLP and pauses at a third, as the accelerator `random` run on seed 2 did before a refused reader ranked first. The accelerator `random_events` run on seed 2 paused the same way while the allocator stepped its bank order by one bank a cycle, which kept a writer on one bank for up to three lines in a row. Egress 0 read another TLP from the same banks in step, so egress 1 lost lines 3, 4 and 6 of an eight-line write. The step is now three banks, and that run passes, but nothing bounds the number of waiting reads in one TLP. |
