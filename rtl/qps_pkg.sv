@@ -22,8 +22,8 @@ package qps_pkg;
   localparam int unsigned QPS_HDR_BITS = 128;
   localparam int unsigned QPS_ID_HASH_W = 3;
   localparam int unsigned QPS_DWORDS_W = 5;
-  localparam int unsigned QPS_SPARE_ENTRIES = 2;
-  localparam int unsigned QPS_NP_SLOTS_MAX = 18;
+  localparam int unsigned QPS_SPARE_ENTRIES = 3;
+  localparam int unsigned QPS_NP_SLOTS_MAX = 19;
   localparam int unsigned QPS_MAX_PAYLOAD_BYTES = 512;
 
   // Fixed latencies between units
@@ -61,7 +61,8 @@ package qps_pkg;
     qps_fc_t     down_credits;
     int unsigned data_credit_growth;
     int unsigned bank_reserve;
-    int unsigned nullify_reserve;
+    int unsigned nullify_reserve_x8;
+    int unsigned nullify_reserve_x4;
     int unsigned gen_msg_entries;
     int unsigned rx_gap_limit;
     int unsigned stall_timeout;
@@ -97,7 +98,8 @@ package qps_pkg;
       down_credits: QPS_FC_X4,
       data_credit_growth: 32,
       bank_reserve: 129,
-      nullify_reserve: 9,
+      nullify_reserve_x8: 24,
+      nullify_reserve_x4: 12,
       gen_msg_entries: 8,
       rx_gap_limit: 64,
       stall_timeout: 65536,
@@ -113,7 +115,8 @@ package qps_pkg;
       down_credits: QPS_FC_X8,
       data_credit_growth: 32,
       bank_reserve: 129,
-      nullify_reserve: 9,
+      nullify_reserve_x8: 24,
+      nullify_reserve_x4: 12,
       gen_msg_entries: 8,
       rx_gap_limit: 64,
       stall_timeout: 65536,
@@ -225,6 +228,8 @@ package qps_pkg;
     logic                     shared;
     logic                     intx;
     logic [QPS_ID_HASH_W-1:0] id_hash;
+    logic                     stale;
+    logic                     stale_ca;
   } qps_token_t;
 
   typedef struct packed {
@@ -486,9 +491,16 @@ package qps_pkg;
     return total;
   endfunction
 
+  // Lines kept outside the reservations for the nullified TLPs of one ingress
+  function automatic int unsigned qps_nullify_reserve(qps_cfg_t cfg, int unsigned port);
+    return (qps_port_width(cfg, port) == QPS_LINE_BITS) ? cfg.nullify_reserve_x8 :
+        cfg.nullify_reserve_x4;
+  endfunction
+
   function automatic int unsigned qps_pool_lines(qps_cfg_t cfg);
-    return QPS_LINES - qps_guaranteed_lines(cfg) - cfg.bank_reserve -
-        cfg.nullify_reserve * qps_num_ports(cfg);
+    int unsigned reserve = 0;
+    for (int unsigned p = 0; p < qps_num_ports(cfg); p++) reserve += qps_nullify_reserve(cfg, p);
+    return QPS_LINES - qps_guaranteed_lines(cfg) - cfg.bank_reserve - reserve;
   endfunction
 
   // Whether a source port may send to an egress port
