@@ -72,9 +72,9 @@ The buffer holds 1,024 lines. It is divided as follows.
 Share                                           Storage build  Accelerator build
 ==============================================  =============  =================
 Guaranteed lines, all ports and classes         764            636
-Nullify reserve (9 lines per ingress port)      45             27
+Nullify reserve (24 per x8 port, 12 per x4)     72             72
 Bank reserve                                    129            129
-Shared pool                                     86             232
+Shared pool                                     59             187
 ==============================================  =============  =================
 
 The data credits of a class (its allowance) are the credits outstanding at
@@ -1067,9 +1067,10 @@ kind whether or not containment is enabled, and a disabled trigger leaves the
 error kinds of the other triggers set as usual.
 
 The stall timer of a port counts the cycles in which the port is open, at
-least one TLP is queued toward it, and no transmit beat is accepted. It
-restarts from 0 whenever a transmit beat is accepted or nothing is queued
-toward the port. A QPS_STALL_TIMEOUT of 0 stops it, and a value above
+least one fresh TLP (see Stale TLPs) is queued toward it, and no transmit
+beat is accepted. It restarts from 0 whenever a transmit beat is accepted or
+no fresh TLP is queued toward the port, so stale TLPs drained after a reopen
+never start it. A QPS_STALL_TIMEOUT of 0 stops it, and a value above
 0x00FFFFFF acts as 0x00FFFFFF. Because a TLP is queued
 a few cycles after it is received, a test must allow the trigger up to 32
 cycles after the timeout counted from the later of the last accepted beat and
@@ -1112,8 +1113,10 @@ shows the new trigger only.
 
 Software releases the port by writing 1 to CONTAINED. The port reopens only
 when it holds nothing of its last link: no TLP received from it is still held
-in the switch (forwarded, queued or waiting for its answer), and every TLP
-queued toward it has been dropped or answered. HOLDING shows that state.
+in the switch (forwarded, queued or waiting for its answer), and every fresh
+TLP queued toward it (one queued while the port was open) has been delivered,
+dropped or answered. Stale TLPs queued toward the port do not hold it. HOLDING
+shows that state.
 The port also stays closed until its link_up and fc_limit_valid have been
 seen low since it closed, whatever the trigger was, so a credit of the old
 link can never be counted against the new one. The egress starts a TLP only
@@ -1122,13 +1125,16 @@ pick in the same cycle loses (the picked TLP is then nullified or delivered).
 When the port is released and holds nothing, dn_link_disable falls and
 dn_fc_valid rises in the same cycle (unless Link Disable or Secondary Bus
 Reset keeps the link off), with fc_adv at the initial credits of the port.
-The port is open again when link_up rises, or later if TLPs routed toward it
-while it was closed are still being answered or dropped then. It opens only
-after a cycle in which nothing was queued toward it, and each such TLP takes
-about one cycle. A TLP routed toward the port close to its
-link-up can therefore be answered as toward a closed port or forwarded on the
-new link, and a test must accept both. A trigger in the cycle of the release
-write wins, and the port stays contained.
+The port is open again from the cycle after link_up rises. Because no TLP
+becomes fresh while the port is closed, the wait is bounded by what the port
+held at the close, and a stream of requests toward a closed port cannot hold
+it closed. Reopen bound: dn_link_disable falls and dn_fc_valid rises (unless
+Link Disable or Secondary Bus Reset keeps the link off) within 16 cycles of
+the latest of these cycles: the release write takes effect, link_up and
+fc_limit_valid have both been seen low since the close, the last TLP received
+on the port has left the switch or been dropped or answered, and the last
+completion owed for a fresh request toward the port has left the switch. A
+trigger in the cycle of the release write wins, and the port stays contained.
 
 The release write takes effect like any configuration write, so CONTAINED
 reads 0 before its completion's sop beat is sent. The reopen does not wait
@@ -1148,6 +1154,33 @@ handled like that of a contained port, with three differences: its non-posted re
 with UR, dn_link_disable is not asserted, and no CONTAINED bit is set. After a
 link-down, dn_fc_valid falls within 16 cycles and rises again when the port
 holds nothing, with the initial credits.
+
+Stale TLPs
+----------
+
+The fate of a TLP toward a downstream port is fixed when its token is queued
+at that port's egress. A TLP queued while the port is open is fresh. It is
+sent while the port stays open and is dropped or answered as described above
+if the port closes first. A TLP queued while the port is closed is stale for
+good. It keeps the answer the port gave when it was queued (UR, or CA while the
+port is contained with CPL_CA set), and when it reaches the head of its path
+it is dropped as PORT_CLOSED (posted TLPs and completions) or answered with
+that status (non-posted requests), also after the port has opened again. A
+stale TLP never consumes partner credits, never starts the stall timer and
+never reaches the new link. A stale posted TLP that is dropped counts as a
+posted departure for the ordering of its path, so requests and completions
+queued behind it on the same path are not held back by it. Within one path
+every stale TLP precedes every fresh one, so a fresh TLP waits behind at most
+the stale TLPs that the path held at the reopen, drained at one per cycle.
+
+A TLP's token is queued at each target egress between 5 and 32 cycles after
+the cycle of its sop beat at the ingress (the ingress asserts the upper
+bound). A TLP is fresh when the port is open throughout that window and
+stale when the port is closed throughout it. When the port opens or closes
+inside the window either outcome is correct, and a test must accept both.
+The port opens in the cycle after link_up rises (once the reopen has
+happened) and closes in the cycle after link_up falls or in the cycle a
+trigger takes effect.
 
 Interrupts
 ==========
@@ -1178,9 +1211,12 @@ close the port only through the link-down they cause, so they clear the wires
 at that link-down, as a plain link-down does, and not when the configuration
 write takes effect. Until then a message of port k consumed after that write
 still sets or clears its wire.
-Messages of port k consumed while it is closed are ignored. Because a port
-reopens only when nothing it received is still held in the switch, every
-message queued before the close has been consumed and ignored by then. A hot
+An Assert_INTx or Deassert_INTx received on port k before the link-down or
+containment that cleared its wires is ignored when it reaches the head of the
+upstream posted path, whether the port is still closed or has opened again.
+Otherwise an Assert_INTx queued behind stalled posted writes of a removed
+drive would set a wire that no device is left to clear. Messages of port k
+consumed while it is closed are ignored too. A hot
 reset of the switch clears the wires of every port and the sent state of
 every upstream wire, and no Deassert_INTx is sent for them.
 
@@ -1264,6 +1300,10 @@ Concurrent events
      - A port closed when the broadcast is routed is skipped. A port that closes while the broadcast is queued discards it. Neither gives a record.
    * - Release of CONTAINED and a new trigger in the same cycle
      - The trigger wins and the port stays contained.
+   * - A TLP queued toward a closed port that reaches the head after the port opened again
+     - Stale: dropped as PORT_CLOSED or answered with the status recorded when it was queued, never sent on the new link (see Stale TLPs).
+   * - Reopen and a stream of requests toward the port
+     - The stream does not delay the reopen. Requests queued before the port opens are stale and answered, later ones are fresh and forwarded.
    * - Peer completion toward a port contained meanwhile
      - Dropped as PORT_CLOSED in the log of the closed port.
    * - Completion the switch generated toward a requester port that has closed
