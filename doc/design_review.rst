@@ -9,6 +9,9 @@ row gives a case that failed, its severity, the fix now in the design, and the
 test or run that covers it. Rows DR-1 to DR-18 come from the review of the
 first plan, rows SR-1 to SR-5 from the review of the plan after those
 fixes, and rows RF-1 to RF-8 from a review of the landed RTL and testbench.
+Rows DR-19 to DR-25 come from the review of the revised reopen, spare-entry
+and INTx rules. DR-19 and DR-20 are weaknesses of the landed design that led
+to the revision, and DR-21 to DR-25 were found in the revised plan.
 
 .. list-table::
    :header-rows: 1
@@ -109,6 +112,41 @@ fixes, and rows RF-1 to RF-8 from a review of the landed RTL and testbench.
      - minor
      - Superseded by the demand-driven bank choice of DR-16.
      - None beyond DR-16
+   * - DR-19
+     - A port reopened only after a cycle in which nothing was queued toward it, so a stream of requests toward a closed drive (a host retrying a removed drive) held it closed for as long as the stream lasted.
+     - serious
+     - Each token records at enqueue whether its port was open. Tokens queued while the port is closed are stale for good and are dropped or answered at the head, also after the reopen. The reopen waits only for the port's own received TLPs and the tokens queued while it was open.
+     - Top-level tests ``stale_stream`` and ``reopen_thrice``, egress unit testbench (sources refill every header-store entry while a port is closed)
+   * - DR-20
+     - Two spare entries per class did not cover nullified six-beat TLPs that an egress had started, which are freed up to 17 cycles after their eop, so a TLP within credits could be dropped as OVERFLOW.
+     - serious
+     - Three spares per class, derived from the stated free-latency bound of a nullified entry, which an assertion checks for every entry.
+     - Top-level test ``nullify_spares`` (started entries, both builds), ingress unit testbench, the assertion in every run
+   * - DR-21
+     - Three nullified six-beat x8 TLPs held 16 or more uncounted lines against a nullify reserve of 9 lines per ingress, so a write within credits lost lines or the free lines fell below the bank reserve.
+     - serious
+     - The nullify reserve of each ingress is derived from the same bound (24 lines for an x8 port, 12 for an x4 port) and taken from the shared pool. An assertion checks that the uncounted lines of each ingress stay within it.
+     - Top-level test ``nullify_spares`` with the pool used up by grown reservations, the assertion in every run
+   * - DR-22
+     - A drain of a closed port handed hundreds of lines back to the one-line-per-cycle free port of the source ingress, so nullified entries waited behind them past the bound and a TLP within credits was dropped as OVERFLOW. In the accelerator build the healthy peer source was then contained.
+     - serious
+     - Nullified disposals have strict priority on the line-list read and the line free port, and a counted disposal gives way between two lines. The bound is stated with drains in progress and asserted.
+     - Top-level test ``drain_spares``, both builds
+   * - DR-23
+     - An Assert_INTx queued behind stalled posted writes of a drive was consumed after the drive's surprise removal had cleared its wires, so the wire stayed asserted with no device left to deassert it.
+     - serious
+     - An INTx message received on a port before the link-down or containment that cleared its wires is ignored at the head of the upstream posted path.
+     - Top-level test ``intx_lost_link``, both builds
+   * - DR-24
+     - A read toward a contained port with CA selected, stamped stale, reached the head after the release and was answered UR.
+     - minor
+     - A stale token records its answer status at enqueue.
+     - Top-level test ``stale_ca``, both builds
+   * - DR-25
+     - The stall timer counted stale tokens drained after a reopen, so a healthy port with a small stall timeout was contained again for a stall.
+     - minor
+     - The stall timer counts only while a fresh token is queued toward the port.
+     - Top-level test ``stall_stale_backlog``, both builds
    * - SR-1
      - A drive keeps its link up but stops returning credits. TLPs toward it wait forever, and the upstream entries they hold are never freed.
      - serious
