@@ -89,10 +89,24 @@ module qps_egress
   logic       [QPS_CLASSES-1:0] head_order_ok[NSRC];
   logic       [QPS_CLASSES-1:0] head_removed [NSRC];
   logic                         queue_empty;
+  logic                         queue_fresh;
+  enq_t                         enq_stamped  [NSRC];
+  logic                         contain_ca;
   logic       [QPS_CLASSES-1:0] sched_pop    [NSRC];
   logic       [QPS_CLASSES-1:0] sched_valid  [NSRC];
   logic       [QPS_CLASSES-1:0] consume_pop  [NSRC];
   logic                         consume_idle;
+
+  // Stamp each token with the port state of its enqueue cycle
+  assign contain_ca = port_contained && snap[PORT].contain_cpl_ca;
+
+  always_comb begin
+    for (int s = 0; s < NSRC; s++) begin
+      enq_stamped[s] = enq_in[s];
+      enq_stamped[s].token.stale = !port_open;
+      enq_stamped[s].token.stale_ca = !port_open && contain_ca;
+    end
+  end
 
   qps_order_queue #(
       .CFG(CFG),
@@ -104,7 +118,7 @@ module qps_egress
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .enq_in(enq_in),
+      .enq_in(enq_stamped),
       .takeback_req(takeback_req),
       .takeback_rsp(takeback_rsp),
       .pop(pop),
@@ -112,13 +126,15 @@ module qps_egress
       .head_token(head_token),
       .head_order_ok(head_order_ok),
       .head_removed(head_removed),
-      .empty(queue_empty)
+      .empty(queue_empty),
+      .fresh(queue_fresh)
   );
 
-  // Open, or closing until everything picked has been unwound
+  // Open, or closing until every fresh TLP picked has been unwound
   logic closed_q;
   logic open;
   logic closing;
+  logic fetch_fresh;
   logic fetch_idle;
 
   assign open = port_open && (!closed_q || fetch_idle);
@@ -129,9 +145,9 @@ module qps_egress
     else closed_q <= closing;
   end
 
-  // Drained is taken from the current state, because containment reopens the port in the next
-  // cycle. A token that arrives in that cycle is sent on the new link.
-  assign drained = !port_open && queue_empty && fetch_idle && consume_idle;
+  // Stale tokens never hold the port closed. A token enqueued in the cycle the port opens is
+  // already fresh, so drained is taken from the current state.
+  assign drained = !port_open && !queue_fresh && fetch_idle && consume_idle;
 
   // Scheduler
   logic                         pick_valid;
@@ -226,8 +242,9 @@ module qps_egress
       .room(room),
       .open(open),
       .closing(closing),
-      .contain_ca(port_contained && snap[PORT].contain_cpl_ca),
-      .idle(fetch_idle),
+      .contain_ca(contain_ca),
+      .fresh_held(fetch_fresh),
+      .fresh_idle(fetch_idle),
       .live_in(live_in),
       .hdr_rd_req(fetch_hdr_req),
       .hdr_rd_gnt(hdr_rd_gnt),
@@ -321,6 +338,7 @@ module qps_egress
     logic                             take;
     logic        [  QPS_SRC_W-1:0]    src;
     logic        [QPS_ENTRY_W-1:0]    entry;
+    logic                             stale;
     logic        [QPS_HDR_RD_LAT-1:0] read_pipe;
     logic                             read_grant;
     logic                             tail_open;
@@ -401,6 +419,7 @@ module qps_egress
         state <= INTX_IDLE;
         src <= '0;
         entry <= '0;
+        stale <= 1'b0;
         read_pipe <= '0;
         evt_valid <= 1'b0;
       end else begin
@@ -414,6 +433,7 @@ module qps_egress
                 if (choice[s]) begin
                   src   <= QPS_SRC_W'(s);
                   entry <= head_token[s][QPS_CLS_P].entry;
+                  stale <= head_token[s][QPS_CLS_P].stale;
                 end
               end
             end
@@ -449,7 +469,8 @@ module qps_egress
       intx_evt.level = !evt_code[2];
     end
 
-    assign consume_idle = state == INTX_IDLE;
+    // A stale message being consumed does not hold a closed port
+    assign consume_idle = state == INTX_IDLE || stale;
 
 `ifndef SYNTHESIS
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -484,13 +505,13 @@ module qps_egress
     assign pop[s] = sched_pop[s] | consume_pop[s];
   end
 
-  // Stall timer: open, something queued and no beat accepted
+  // Stall timer: open, a fresh TLP queued and no beat accepted
   logic [STALL_W-1:0] stall_count;
   logic [STALL_W-1:0] stall_limit;
   logic               waiting;
 
   assign stall_limit = snap[PORT].stall_timeout;
-  assign waiting = open && !(queue_empty && fetch_idle) && !accept;
+  assign waiting = open && (queue_fresh || fetch_fresh) && !accept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -508,6 +529,12 @@ module qps_egress
   else $error("qps_egress: port reopened before the egress drained");
   assert property (@(posedge clk) disable iff (!rst_n) beat_load && beat_sop |-> open)
   else $error("qps_egress: TLP started on a closed port");
+  assert property (@(posedge clk) disable iff (!rst_n) queue_fresh |-> !queue_empty)
+  else $error("qps_egress: fresh token counted in an empty queue");
+  assert property (@(posedge clk) disable iff (!rst_n) !port_open && !queue_fresh |=> !queue_fresh)
+  else $error("qps_egress: fresh token enqueued while the port was closed");
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(port_open) |-> !queue_fresh && !fetch_fresh)
+  else $error("qps_egress: port reopened with a fresh token left");
 `endif
 
 endmodule

@@ -36,7 +36,8 @@ module qps_egress_fetch
     input  logic open,
     input  logic closing,
     input  logic contain_ca,
-    output logic idle,
+    output logic fresh_held,
+    output logic fresh_idle,
 
     // Source header stores
     input  live_t       live_in    [NPORTS],
@@ -518,8 +519,9 @@ module qps_egress_fetch
     build_advance = 1'b0;
     nullify_load = 1'b0;
 
-    // Skip a context released ahead of the build stage
-    if (open && build_exists && bc.hdr_valid && (bc.done || build_bad)) build_advance = 1'b1;
+    // Skip a context released ahead of the build stage, and a stale one
+    if (open && build_exists && (bc.drain || (bc.hdr_valid && (bc.done || build_bad))))
+      build_advance = 1'b1;
 
     if (nullify_due || (closing && build_started)) begin
       // Close the framing of a released or unwound TLP before the next one starts
@@ -532,8 +534,8 @@ module qps_egress_fetch
         beat_line_done = 1'b0;
         beat_dwords = QPS_DWORDS_W'(BEAT_DWORDS);
       end
-    end else if (open && build_exists && bc.hdr_valid && !bc.done && !bad && line_ok && tail_ok
-                 && primed && beat_ready && (beat_idx != '0 || link_up)) begin
+    end else if (open && build_exists && bc.hdr_valid && !bc.done && !bc.drain && !bad && line_ok
+                 && tail_ok && primed && beat_ready && (beat_idx != '0 || link_up)) begin
       // No TLP starts in the cycle the link falls, before the port closes,
       // because a hot reset could cut it before its nullified eop
       beat_load = 1'b1;
@@ -579,7 +581,9 @@ module qps_egress_fetch
   logic             unwind_gen;
   logic             unwind_log;
   logic             gen_busy;
+  logic             gen_fresh;
   logic             tx_idle;
+  logic             unwind_ready;
 
   assign head_ctx = slot(head_ptr);
   assign head_exists = head_ptr != alloc_ptr;
@@ -588,15 +592,17 @@ module qps_egress_fetch
 
   // Every request goes to the generator, which waits for its tail. Only a request waits for a
   // busy generator. An unwound context with no line in flight or buffered retires in the same
-  // cycle, so that a closed port drains close to one token per cycle.
+  // cycle, so that a closed port drains close to one token per cycle. An open port unwinds a
+  // stale context only in a cycle without another release, because the release port is shared.
   always_comb begin
     // Each stage reads only some fields of its context
     /* verilator lint_off UNUSEDSIGNAL */
     ctx_t hc;
     /* verilator lint_on UNUSEDSIGNAL */
     hc = ctx[head_ctx];
-    unwind = closing && tx_idle && head_exists && !hc.done && hc.hdr_valid
-        && hc.issued == hc.responded && !(gen_busy && hc.cls == QPS_CLS_NP);
+    unwind_ready = head_exists && !hc.done && hc.hdr_valid && hc.issued == hc.responded
+        && !(gen_busy && hc.cls == QPS_CLS_NP);
+    unwind = unwind_ready && (closing ? tx_idle : (hc.drain && !deliver && !bad_release));
     unwind_gen = unwind && hc.cls == QPS_CLS_NP;
     unwind_log = unwind && !unwind_gen && hc.tail_seen && hc.state == QPS_TAIL_GOOD
         && !hc.token.shared;
@@ -610,12 +616,18 @@ module qps_egress_fetch
       release_valid <= 1'b0;
       restore_valid <= 1'b0;
       gen_valid <= 1'b0;
+      gen_fresh <= 1'b0;
       log_valid <= 1'b0;
     end else begin
       release_valid <= deliver || bad_release || (unwind && !unwind_gen);
       restore_valid <= (bad_release && !ctx[bad_ctx].drain) || (unwind && !ctx[head_ctx].drain);
-      if (unwind_gen) gen_valid <= 1'b1;
-      else if (gen_req_ready) gen_valid <= 1'b0;
+      if (unwind_gen) begin
+        gen_valid <= 1'b1;
+        gen_fresh <= !ctx[head_ctx].token.stale;
+      end else if (gen_req_ready) begin
+        gen_valid <= 1'b0;
+        gen_fresh <= 1'b0;
+      end
       log_valid <= unwind_log;
     end
   end
@@ -649,7 +661,9 @@ module qps_egress_fetch
     if (unwind_gen) begin
       gen_src <= QPS_PORT_W'(ctx[head_ctx].src);
       gen_entry <= ctx[head_ctx].token.entry;
-      gen_status <= contain_ca ? QPS_CPL_CA : QPS_CPL_UR;
+      if (ctx[head_ctx].token.stale)
+        gen_status <= ctx[head_ctx].token.stale_ca ? QPS_CPL_CA : QPS_CPL_UR;
+      else gen_status <= contain_ca ? QPS_CPL_CA : QPS_CPL_UR;
       gen_passes_posted <= ctx[head_ctx].cfg_write;
     end
 
@@ -784,7 +798,13 @@ module qps_egress_fetch
     end
   end
 
-  assign idle = (head_ptr == alloc_ptr) && !tx_busy && !nullify_owed && !gen_valid;
+  // Fresh contexts and what they leave behind
+  always_comb begin
+    fresh_held = 1'b0;
+    for (int i = 0; i < CTX_DEPTH; i++) if (ctx_valid[i] && !ctx[i].token.stale) fresh_held = 1'b1;
+  end
+
+  assign fresh_idle = !fresh_held && !tx_busy && !nullify_owed && !(gen_valid && gen_fresh);
 
 `ifndef SYNTHESIS
   logic [PTR_W-1:0] ring_count;
@@ -834,6 +854,12 @@ module qps_egress_fetch
   else $error("qps_egress_fetch: owed nullified eop not sent when ready");
   assert property (@(posedge clk) disable iff (!rst_n) accept && accept_eop && !accept_nullify |-> !ctx[accept_ctx].done)
   else $error("qps_egress_fetch: eop of a context already ended");
+  assert property (@(posedge clk) disable iff (!rst_n) beat_load && !beat_nullify |-> !ctx[beat_ctx].token.stale)
+  else $error("qps_egress_fetch: beat of a stale token");
+  assert property (@(posedge clk) disable iff (!rst_n) accept && !accept_nullify |-> !ctx[accept_ctx].token.stale)
+  else $error("qps_egress_fetch: stale token reached the link");
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_issue |-> !ctx[fetch_ctx].drain)
+  else $error("qps_egress_fetch: line read for a drained token");
   for (genvar i = 0; i < CTX_DEPTH; i++) begin : g_ctx_check
     assert property (@(posedge clk) disable iff (!rst_n)
         ctx_valid[i] |-> ctx[i].freed <= ctx[i].responded && ctx[i].responded <= ctx[i].issued
@@ -842,6 +868,8 @@ module qps_egress_fetch
     assert property (@(posedge clk) disable iff (!rst_n)
         ctx_valid[i] && (ctx[i].token.shared || ctx[i].cls == QPS_CLS_NP) |-> ctx[i].freed == '0)
     else $error("qps_egress_fetch: line freed for a shared token or a request");
+    assert property (@(posedge clk) disable iff (!rst_n) ctx_valid[i] && ctx[i].token.stale |-> ctx[i].drain)
+    else $error("qps_egress_fetch: stale token picked for the link");
   end
 `endif
 

@@ -27,13 +27,17 @@ module qps_egress_path_queue
     output logic   [QPS_CLASSES-1:0] head_valid,
     output token_t                   head_token   [QPS_CLASSES],
     output logic   [QPS_CLASSES-1:0] head_order_ok,
-    output logic   [QPS_CLASSES-1:0] head_removed
+    output logic   [QPS_CLASSES-1:0] head_removed,
+
+    // Holds a token enqueued while the port was open
+    output logic fresh
 );
 
   // Posted sequence numbers need a window wider than the posted FIFO
   localparam int unsigned SEQ_W = $clog2(DEPTH_P + 1) + 1;
   localparam int unsigned ID_COUNT_W = (DEPTH_P > 0) ? $clog2(DEPTH_P + 1) : 1;
   localparam int unsigned ID_SLOTS = 1 << QPS_ID_HASH_W;
+  localparam int unsigned FRESH_W = $clog2(DEPTH_P + DEPTH_NP + DEPTH_CPL + 1);
 
   logic   [QPS_CLASSES-1:0] push;
   logic   [QPS_CLASSES-1:0] taken;
@@ -46,6 +50,14 @@ module qps_egress_path_queue
   logic   [      SEQ_W-1:0] posted_dep_next;
   logic   [      SEQ_W-1:0] posted_dep_plus;
   logic   [ ID_COUNT_W-1:0] id_count        [   ID_SLOTS];
+  logic   [    FRESH_W-1:0] fresh_count;
+  logic                     fresh_in;
+  logic                     fresh_out;
+  logic                     fresh_back;
+
+`ifndef SYNTHESIS
+  int                       shadow_fresh    [QPS_CLASSES];
+`endif
 
   always_comb begin
     for (int c = 0; c < QPS_CLASSES; c++) push[c] = enq_valid && enq_cls == qps_class_e'(c);
@@ -69,6 +81,8 @@ module qps_egress_path_queue
       assign head_removed[c] = 1'b0;
 
 `ifndef SYNTHESIS
+      assign shadow_fresh[c] = 0;
+
       assert property (@(posedge clk) disable iff (!rst_n) !push[c] && !pop[c])
       else $error("qps_egress_path_queue: token for an absent FIFO");
 `endif
@@ -160,6 +174,56 @@ module qps_egress_path_queue
             (posted_enq - posted_dep) == SEQ_W'(count))
         else $error("qps_egress_path_queue: posted sequence numbers out of step");
       end
+
+      // Track the stale tokens ahead of the fresh group and the stale tokens behind it. A port
+      // reopens only without fresh tokens, so there is never more than one fresh group.
+      int lead;
+      int middle;
+      int trail;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          lead   <= 0;
+          middle <= 0;
+          trail  <= 0;
+        end else begin
+          automatic int ahead = lead;
+          automatic int group = middle;
+          automatic int behind = trail;
+          if (pop[c]) begin
+            if (ahead > 0) ahead--;
+            else if (group > 0) group--;
+            if (group == 0 && ahead == 0) begin
+              ahead  = behind;
+              behind = 0;
+            end
+          end
+          if (taken[c]) begin
+            if (behind > 0) behind--;
+            else if (group > 0) group--;
+            else ahead--;
+          end
+          if (push[c]) begin
+            if (!enq_token.stale) group++;
+            else if (group == 0) ahead++;
+            else behind++;
+          end
+          lead   <= ahead;
+          middle <= group;
+          trail  <= behind;
+        end
+      end
+
+      assign shadow_fresh[c] = middle;
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          push[c] && !enq_token.stale |-> trail == 0)
+      else $error("qps_egress_path_queue: fresh token queued behind a stale one that follows a fresh one");
+      assert property (@(posedge clk) disable iff (!rst_n) pop[c] |-> head_token[c].stale == (lead > 0))
+      else $error("qps_egress_path_queue: stale token behind a fresh one at the head");
+      assert property (@(posedge clk) disable iff (!rst_n)
+          taken[c] |-> tail_token[c].stale == (trail > 0 || middle == 0))
+      else $error("qps_egress_path_queue: taken-back token out of its stale or fresh group");
 `endif
 
     end
@@ -193,11 +257,32 @@ module qps_egress_path_queue
     end
   end
 
+  // Count fresh tokens in and out
+  always_comb begin
+    fresh_in   = enq_valid && !enq_token.stale;
+    fresh_out  = 1'b0;
+    fresh_back = 1'b0;
+    for (int c = 0; c < QPS_CLASSES; c++) begin
+      if (pop[c] && !head_token[c].stale) fresh_out = 1'b1;
+      if (taken[c] && !tail_token[c].stale) fresh_back = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fresh_count <= '0;
+    else fresh_count <= fresh_count + FRESH_W'(fresh_in) - FRESH_W'(fresh_out) - FRESH_W'(fresh_back);
+  end
+
+  assign fresh = fresh_count != '0;
+
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop))
   else $error("qps_egress_path_queue: two pops in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(taken))
   else $error("qps_egress_path_queue: two take-backs in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(fresh_count) == shadow_fresh[0] + shadow_fresh[1] + shadow_fresh[2])
+  else $error("qps_egress_path_queue: fresh token count out of step");
 `endif
 
 endmodule

@@ -192,7 +192,8 @@ module qps_egress_sched
           ready = data_ready(s, head_token[s][c], live_in[(s<NPORTS)?s : 0],
                              start_lines[(s<NPORTS)?s : 0]);
           elig_q[s][c] <= open && limit_valid_q && head_valid[s][c] && !pop[s][c]
-              && !head_removed[s][c] && head_order_ok[s][c] && credit_ok && ready;
+              && !head_removed[s][c] && !head_token[s][c].stale && head_order_ok[s][c]
+              && credit_ok && ready;
         end
       end
     end
@@ -222,6 +223,7 @@ module qps_egress_sched
   logic        [     NSRC-1:0] src_grant;
   logic                        gen_first;
   logic                        pick_open;
+  logic                        pick_stale;
   logic                        replenish_q;
   logic                        cost_valid_q;
   logic        [QPS_SRC_W-1:0] cost_src_q;
@@ -232,7 +234,7 @@ module qps_egress_sched
     port_pref = ((port_req & positive) != '0) ? (port_req & positive) : port_req;
     gen_first = src_req[GEN];
     src_grant = gen_first ? (NSRC'(1) << GEN) : NSRC'(port_grant);
-    pick_open = open && room && (src_req != '0);
+    pick_open = open && room && (src_req != '0) && !pick_stale;
   end
 
   qps_rr_arb #(
@@ -260,15 +262,19 @@ module qps_egress_sched
     );
   end
 
-  // Drain one token per cycle while the port is closed
+  // Drain one token per cycle while the port is closed, and stale heads while it is open. An
+  // open port alternates stale and fresh picks when it has both, so that neither waits long.
   logic [FLAT-1:0] drain_req;
   logic [FLAT-1:0] drain_grant;
   logic            pick_closed;
+  logic            stale_turn;
 
   always_comb begin
     for (int s = 0; s < NSRC; s++)
-    for (int c = 0; c < QPS_CLASSES; c++) drain_req[s*QPS_CLASSES+c] = head_valid[s][c];
+    for (int c = 0; c < QPS_CLASSES; c++)
+    drain_req[s*QPS_CLASSES+c] = head_valid[s][c] && (closing || head_token[s][c].stale);
     pick_closed = closing && room && (drain_req != '0);
+    pick_stale = open && room && (drain_req != '0) && (src_req == '0 || stale_turn);
   end
 
   qps_rr_arb #(
@@ -277,16 +283,22 @@ module qps_egress_sched
       .clk(clk),
       .rst_n(rst_n),
       .request(drain_req),
-      .advance(pick_closed),
+      .advance(pick_closed || pick_stale),
       .grant(drain_grant)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stale_turn <= 1'b0;
+    else if (pick_stale) stale_turn <= 1'b0;
+    else if (pick_open) stale_turn <= 1'b1;
+  end
 
   // Pop and the picked token
   logic [QPS_CLASSES-1:0] pick_of_cls;
   logic [QPS_DCRED_W-1:0] pick_data   [QPS_CLASSES];
 
   always_comb begin
-    pick_valid = pick_open || pick_closed;
+    pick_valid = pick_open || pick_closed || pick_stale;
     pick_drain = !pick_open;
     pick_src = '0;
     pick_cls = QPS_CLS_P;
@@ -296,7 +308,7 @@ module qps_egress_sched
     for (int s = 0; s < NSRC; s++) begin
       for (int c = 0; c < QPS_CLASSES; c++) begin
         pop[s][c] = pick_open ? (src_grant[s] && cls_grant[s][c])
-            : (pick_closed && drain_grant[s*QPS_CLASSES+c]);
+            : ((pick_closed || pick_stale) && drain_grant[s*QPS_CLASSES+c]);
         if (pop[s][c]) begin
           pick_src   = QPS_SRC_W'(s);
           pick_cls   = qps_class_e'(c);
@@ -363,17 +375,28 @@ module qps_egress_sched
 
 `ifndef SYNTHESIS
   logic [FLAT-1:0] pop_flat;
+  logic [FLAT-1:0] valid_flat;
   always_comb begin
-    for (int s = 0; s < NSRC; s++)
-    for (int c = 0; c < QPS_CLASSES; c++) pop_flat[s*QPS_CLASSES+c] = pop[s][c];
+    for (int s = 0; s < NSRC; s++) begin
+      for (int c = 0; c < QPS_CLASSES; c++) begin
+        pop_flat[s*QPS_CLASSES+c]   = pop[s][c];
+        valid_flat[s*QPS_CLASSES+c] = head_valid[s][c];
+      end
+    end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop_flat))
   else $error("qps_egress_sched: more than one pick in a cycle");
-  assert property (@(posedge clk) disable iff (!rst_n) pick_open |-> (pop_flat & ~drain_req) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> (pop_flat & ~valid_flat) == '0)
   else $error("qps_egress_sched: pick of an empty FIFO");
   assert property (@(posedge clk) disable iff (!rst_n) !(open && closing))
   else $error("qps_egress_sched: open and closing together");
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid && pick_token.stale |-> pick_drain)
+  else $error("qps_egress_sched: stale token picked for the link");
+  assert property (@(posedge clk) disable iff (!rst_n) pick_of_cls != '0 |-> !pick_token.stale)
+  else $error("qps_egress_sched: stale token consumed partner credits");
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid && pick_drain && open |-> pick_token.stale)
+  else $error("qps_egress_sched: fresh token drained from an open port");
   for (genvar c = 0; c < QPS_CLASSES; c++) begin : g_credit_check
     // At the pick the TLP fits the partner's limit by the credit formula
     assert property (@(posedge clk) disable iff (!rst_n)

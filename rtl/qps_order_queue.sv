@@ -26,11 +26,15 @@ module qps_order_queue
     output token_t                   head_token   [NSRC][QPS_CLASSES],
     output logic   [QPS_CLASSES-1:0] head_order_ok[NSRC],
     output logic   [QPS_CLASSES-1:0] head_removed [NSRC],
-    output logic                     empty
+    output logic                     empty,
+
+    // Some token was enqueued while the port was open
+    output logic fresh
 );
 
   logic [NSRC-1:0] taken;
   logic [NSRC-1:0] busy;
+  logic [NSRC-1:0] path_fresh;
 
   for (genvar s = 0; s < NSRC; s++) begin : g_path
     localparam int unsigned DEPTH_P = qps_path_depth(CFG, s, PORT, 32'(QPS_CLS_P));
@@ -43,6 +47,7 @@ module qps_order_queue
       assign head_order_ok[s] = '0;
       assign head_removed[s] = '0;
       assign taken[s] = 1'b0;
+      assign path_fresh[s] = 1'b0;
 
 `ifndef SYNTHESIS
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,7 +89,8 @@ module qps_order_queue
           .head_valid(head_valid[s]),
           .head_token(head_token[s]),
           .head_order_ok(head_order_ok[s]),
-          .head_removed(head_removed[s])
+          .head_removed(head_removed[s]),
+          .fresh(path_fresh[s])
       );
     end
 
@@ -92,6 +98,7 @@ module qps_order_queue
   end
 
   assign empty = (busy == '0);
+  assign fresh = (path_fresh != '0);
 
   // Answer every take-back addressed to this egress in the next cycle
   for (genvar s = 0; s < NPORTS; s++) begin : g_answer

@@ -179,7 +179,7 @@ module qps_egress_sched_props
     end
   end
 
-  // One pick at a time, of a valid head, and drains only while the port is not open
+  // One pick at a time, of a valid head, and drains of fresh tokens only while the port is not open
   logic [$clog2(NSRC * QPS_CLASSES + 1)-1:0] pops;
   logic picked_head_valid;
   token_t picked_head;
@@ -202,8 +202,9 @@ module qps_egress_sched_props
   `QPS_ASSERT(pick_once, 1'b1, pick_valid ? pops == 1 : pops == 0)
   `QPS_ASSERT(pick_head_valid, pick_valid, picked_head_valid)
   `QPS_ASSERT(pick_token_head, pick_valid, pick_token == picked_head)
-  `QPS_ASSERT(drain_only_closed, pick_valid && pick_drain, !open)
+  `QPS_ASSERT(drain_only_closed, pick_valid && pick_drain, !open || pick_token.stale)
   `QPS_ASSERT(open_only_open, open_pick, open && room)
+  `QPS_ASSERT(stale_never_sent, pick_valid && pick_token.stale, pick_drain)
 
   // An open pick takes a head that passed the ordering check in the previous
   // cycle and has stayed at the head since
@@ -241,12 +242,31 @@ module qps_egress_sched_props
 
   `QPS_ASSERT(drain_progress, !open && room && any_head, pick_valid && pick_drain)
 
+  // An open port with room and a stale head picks in every cycle, and it picks a stale head at
+  // least in every second cycle
+  logic any_stale;
+  logic stale_waited;
+
+  always_comb begin
+    any_stale = 1'b0;
+    for (int s = 0; s < NSRC; s++)
+    for (int c = 0; c < QPS_CLASSES; c++) if (head_valid[s][c] && head_token[s][c].stale) any_stale = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stale_waited <= 1'b0;
+    else stale_waited <= open && room && any_stale && !(pick_valid && pick_drain);
+  end
+
+  `QPS_ASSERT(stale_progress, open && room && any_stale, pick_valid)
+  `QPS_ASSERT(stale_alternate, open && room && any_stale && stale_waited, pick_valid && pick_drain)
+
   // A head that stays eligible is picked within BOUND cycles. Eligible means
   // open with room, a stable partner limit that covers it, its order check
   // passed and its data ready. A port source is bounded only while the
   // generator, which is served first, and every other port have nothing
   // queued, because the deficit-weighted round robin between ports has no
-  // fixed bound.
+  // fixed bound. Stale heads, which take turns with fresh ones, are left out.
   logic gen_idle;
   logic [NPORTS-1:0] port_busy;
 
@@ -276,7 +296,7 @@ module qps_egress_sched_props
                                         12'(2 * QPS_MAX_PAYLOAD_BYTES / 16)));
       assign eligible = open && room && fc_limit_valid && valid_before && fc_limit == limit_before
           && fc_inf == inf_before && head_valid[s][c] && head_order_ok[s][c] && !head_removed[s][c]
-          && fits && ready && !restore_valid && others_idle;
+          && fits && ready && !restore_valid && others_idle && !any_stale;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) waited <= '0;

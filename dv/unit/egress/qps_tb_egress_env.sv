@@ -28,10 +28,7 @@ module qps_tb_egress_env
   localparam int unsigned SHARE_WINDOW = 600;
   localparam int unsigned BANK_WAITS = (WIDTH == QPS_LINE_BITS) ? 2 : 1;
   localparam int unsigned CONTAIN_BOUND = 256;
-  localparam int unsigned CLOSED_TRAFFIC = 1000;
-
-  // Cycles the sources keep enqueuing toward a closed port (+closed_traffic=N)
-  int                 closed_traffic;
+  localparam int unsigned REOPEN_SLACK = 8;
 
   // DUT
   logic                                 rst_n;
@@ -144,6 +141,8 @@ module qps_tb_egress_env
   bit                 t_nullified    [       MAXT];
   bit                 t_lost         [       MAXT];
   bit                 t_closed       [       MAXT];
+  bit                 t_stale        [       MAXT];
+  bit                 t_stale_ca     [       MAXT];
   bit                 t_discarded    [       MAXT];
   bit                 t_src_done     [       MAXT];
   int                 t_freed        [       MAXT];
@@ -233,6 +232,10 @@ module qps_tb_egress_env
   longint      sop_shown;
   bit          prev_port_open;
   bit          drained_last;
+  longint      fresh_gone;
+  bit          lag_counted;
+  int          drain_lag_max;
+  int          n_stale_after_open;
 
   // Statistics
   int          n_delivered;
@@ -531,6 +534,8 @@ module qps_tb_egress_env
     t_nullified[id] = 1'b0;
     t_lost[id] = 1'b0;
     t_closed[id] = (port_state != PORT_OPEN);
+    t_stale[id] = !port_open;
+    t_stale_ca[id] = !port_open && port_contained && snap[PORT].contain_cpl_ca;
     t_discarded[id] = 1'b0;
     t_src_done[id] = 1'b0;
     t_freed[id] = 0;
@@ -558,6 +563,9 @@ module qps_tb_egress_env
       if (u >= id) break;
       if (t_sop[u] || t_taken[u] || t_released[u] || t_gen[u]) continue;
       if (t_intx[u] && t_pop_cycle[u] >= 0) continue;
+
+      // A stale TLP is never sent, so a later TLP of its path may go first
+      if (t_stale[u]) continue;
       if (t_cls[u] == t_cls[id]) begin
         check(1'b0, $sformatf("TLP %0d passes TLP %0d of its class on path %0d", id, u, s));
       end else if (t_cls[u] == QPS_CLS_P) begin
@@ -773,10 +781,14 @@ module qps_tb_egress_env
       check(id >= 0 && t_in_dut[id] && t_cls[id] == QPS_CLS_NP && t_closed[id],
             "generator request for a TLP that is not a queued request of a closed port");
       if (id >= 0 && t_in_dut[id]) begin
-        check(
-            gen_req.status == ((port_contained && snap[PORT].contain_cpl_ca) ? QPS_CPL_CA
+        if (t_stale[id])
+          check(gen_req.status == (t_stale_ca[id] ? QPS_CPL_CA : QPS_CPL_UR), $sformatf(
+                "generator request status of stale request %0d", id));
+        else
+          check(gen_req.status == ((port_contained && snap[PORT].contain_cpl_ca) ? QPS_CPL_CA
                                                                                  : QPS_CPL_UR),
-            "generator request status");
+                "generator request status");
+        if (t_stale[id] && port_state == PORT_OPEN) n_stale_after_open++;
         check(gen_req.passes_posted == t_cfg_write[id], "generator request passes_posted");
         t_gen[id] = 1'b1;
         t_gen_cycle[id] = cycle;
@@ -842,6 +854,7 @@ module qps_tb_egress_env
                 t_state[id], sop_shown));
         else check(known, $sformatf("sop of unknown TLP %0d", id));
         if (id < t_count) check(!t_intx[id], $sformatf("INTx message %0d transmitted", id));
+        if (id < t_count) check(!t_stale[id], $sformatf("stale TLP %0d transmitted", id));
         if (known) begin
           check_order(id);
           if (share_on) count_share(id);
@@ -1022,7 +1035,6 @@ module qps_tb_egress_env
       end
 
       if (generate_on && src_on[s] && !(s < NPORTS && (cur[s] >= 0 || tb_wait[s] || takeback_req[s].valid))
-          && !(port_state != PORT_OPEN && cycle > close_cycle + closed_traffic)
           && cycle >= next_start[s] && t_count < MAXT - 1) begin
         int id = new_tlp(s);
         if (id >= 0) begin
@@ -1500,6 +1512,8 @@ module qps_tb_egress_env
     port_state = PORT_CLOSED_STATE;
     close_cycle = cycle;
     close_bounded = contained && !link_down;
+    fresh_gone = -1;
+    lag_counted = 1'b0;
     port_contained = contained;
     snap[PORT].contain_cpl_ca = $urandom_range(1);
     port_open = 1'b0;
@@ -1535,7 +1549,8 @@ module qps_tb_egress_env
     last_bad_release = -10;
     head_window = 1'b0;
     infinite_next = 1'b0;
-    if (!$value$plusargs("closed_traffic=%d", closed_traffic)) closed_traffic = CLOSED_TRAFFIC;
+    drain_lag_max = 0;
+    n_stale_after_open = 0;
     lines_free = QPS_LINES;
     fixed_payload = 0;
     rate_on = 1'b0;
@@ -1677,6 +1692,28 @@ module qps_tb_egress_env
     if (stalled) check(cycle - last_accept >= STALL_TIMEOUT - 2, "stall flagged early");
   endfunction
 
+  // Check that drained follows the last fresh TLP and the transmit register within REOPEN_SLACK
+  function automatic void check_drain_lag();
+    bit fresh_held = tx_valid;
+    for (int id = 0; id < t_count && !fresh_held; id++)
+    if (t_in_dut[id] && !t_discarded[id] && !t_stale[id]) fresh_held = 1'b1;
+    if (fresh_held) begin
+      fresh_gone = -1;
+      lag_counted = 1'b0;
+    end else begin
+      if (fresh_gone < 0) fresh_gone = cycle;
+      if (drained) begin
+        if (!lag_counted && int'(cycle - fresh_gone) > drain_lag_max)
+          drain_lag_max = int'(cycle - fresh_gone);
+        lag_counted = 1'b1;
+      end else if (cycle - fresh_gone > REOPEN_SLACK) begin
+        check(1'b0, $sformatf("egress not drained %0d cycles after its last fresh TLP left",
+                              cycle - fresh_gone));
+        fresh_gone = cycle;
+      end
+    end
+  endfunction
+
   // Close the port at random, and reopen it once it has drained
   function automatic void close_or_reopen();
     if (!ended && port_state == PORT_OPEN && cycle >= next_close && !stall_episode) begin
@@ -1692,19 +1729,24 @@ module qps_tb_egress_env
       end
       if (cycle > close_cycle + 5000) begin
         check(1'b0, $sformatf(
-              "port did not drain (queue empty %0d, fetch idle %0d, consume idle %0d, transmit valid %0d)",
-              u_dut.queue_empty, u_dut.fetch_idle, u_dut.consume_idle, tx_valid));
+              "port did not drain (fresh queued %0d, fetch idle %0d, consume idle %0d, transmit valid %0d)",
+              u_dut.queue_fresh, u_dut.fetch_idle, u_dut.consume_idle, tx_valid));
         for (int id = 0; id < t_count; id++)
         if (t_in_dut[id] && !t_discarded[id])
           $display("egress %s port %0d: TLP %0d held, source %0d class %0d tail %0d, INTx %0d, popped at %0d",
                    NAME, PORT, id, t_src[id], t_cls[id], t_state[id], t_intx[id], t_pop_cycle[id]);
         port_state = PORT_OPEN;
       end
+      // The egress is drained soon after its last fresh TLP has left, whatever stale TLPs the
+      // sources keep queuing
+      check_drain_lag();
+
       // Reopen on drained of the last cycle, as containment does
       if (drained_last && cycle > close_cycle + 40 && $urandom_range(3) == 0) begin
         for (int id = 0; id < t_count; id++)
-        if (t_in_dut[id] && !t_discarded[id] && t_closed[id] && t_enq_cycle[id] < cycle - 3)
-          check(1'b0, $sformatf("drained while TLP %0d is still held", id));
+        if (t_in_dut[id] && !t_discarded[id] && t_closed[id] && !t_stale[id]
+            && t_enq_cycle[id] < cycle - 3)
+          check(1'b0, $sformatf("drained while fresh TLP %0d is still held", id));
         port_state = PORT_OPEN;
         port_open = 1'b1;
         port_contained = 1'b0;
@@ -1811,6 +1853,8 @@ module qps_tb_egress_env
              n_stall_bad);
     $display("egress %s port %0d: %0d INTx messages consumed, %0d events", NAME, PORT, n_intx,
              n_intx_evt);
+    $display("egress %s port %0d: %0d stale requests answered after a reopen, drained at most %0d cycles after the last fresh TLP left",
+             NAME, PORT, n_stale_after_open, drain_lag_max);
   endfunction
 
   initial begin

@@ -36,6 +36,7 @@ module qps_tb_order_queue_env
   logic              [QPS_CLASSES-1:0] head_order_ok[  NSRC];
   logic              [QPS_CLASSES-1:0] head_removed [  NSRC];
   logic                                empty;
+  logic                                fresh;
 
   qps_order_queue #(
       .CFG (CFG),
@@ -51,7 +52,8 @@ module qps_tb_order_queue_env
       .head_token(head_token),
       .head_order_ok(head_order_ok),
       .head_removed(head_removed),
-      .empty(empty)
+      .empty(empty),
+      .fresh(fresh)
   );
 
   // Reference model: tokens of each path in arrival order
@@ -67,6 +69,8 @@ module qps_tb_order_queue_env
   int                             takebacks_refused;
   int                             same_cycle_races;
   int                             forbidden_checks;
+  int                             stale_picks;
+  int                             closes;
   longint                         cycle;
   logic         [QPS_CLASSES-1:0] removed_expect    [  NSRC];
   bit                             removed_check;
@@ -97,6 +101,12 @@ module qps_tb_order_queue_env
     int n = 0;
     for (int i = 0; i < queue[s].size(); i++) if (queue[s][i].cls == qps_class_e'(c)) n++;
     return n;
+  endfunction
+
+  function automatic bit any_fresh();
+    for (int s = 0; s < NSRC; s++)
+    for (int i = 0; i < queue[s].size(); i++) if (!queue[s][i].token.stale) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic int head_index(int s, int c);
@@ -174,6 +184,7 @@ module qps_tb_order_queue_env
     int tb_percent;
     int reset_at;
     bit ending;
+    bit closed;
 
     removed_check = 1'b0;
     passed = 0;
@@ -185,6 +196,9 @@ module qps_tb_order_queue_env
     takebacks_refused = 0;
     same_cycle_races = 0;
     forbidden_checks = 0;
+    stale_picks = 0;
+    closes = 0;
+    closed = 1'b0;
     for (int s = 0; s < NSRC; s++)
     for (int c = 0; c < QPS_CLASSES; c++) depth[s][c] = qps_path_depth(CFG, s, PORT, c);
     model_reset();
@@ -231,6 +245,7 @@ module qps_tb_order_queue_env
       if (cycle == CYCLES) begin
         ending = 1'b1;
         drain_mode = 1'b0;
+        closed = 1'b0;
         for (int c = 0; c < QPS_CLASSES; c++) stall_cls[c] = 1'b0;
         pick_percent = 100;
         $display("order_queue %s port %0d: draining, %0d picks so far", NAME, PORT, picks);
@@ -241,6 +256,15 @@ module qps_tb_order_queue_env
         if ($urandom_range(drain_mode ? 299 : 1999) == 0) drain_mode = !drain_mode;
         if ($urandom_range(499) == 0) pick_percent = $urandom_range(10, 100);
         if ($urandom_range(499) == 0) enq_percent = $urandom_range(5, 80);
+
+        // Close the port now and then, and reopen it only once no fresh token is left, as the
+        // egress does
+        if (!closed && $urandom_range(1499) == 0) begin
+          closed = 1'b1;
+          closes++;
+        end else if (closed && !any_fresh() && $urandom_range(99) == 0) begin
+          closed = 1'b0;
+        end
       end
 
       // Take-back answers of the last cycle
@@ -287,6 +311,7 @@ module qps_tb_order_queue_env
         automatic bit all_empty = 1'b1;
         for (int s = 0; s < NSRC; s++) if (queue[s].size() != 0) all_empty = 1'b0;
         check(empty == all_empty, "empty flag");
+        check(fresh == any_fresh(), $sformatf("fresh flag is %0d", fresh));
         if (ending && all_empty) break;
       end
 
@@ -297,7 +322,8 @@ module qps_tb_order_queue_env
       pick_c = -1;
       for (int s = 0; s < NSRC; s++) begin
         for (int c = 0; c < QPS_CLASSES; c++) begin
-          if (head_valid[s][c] && (drain_mode || (head_order_ok[s][c] && !stall_cls[c]))) begin
+          if (head_valid[s][c] && (drain_mode || head_token[s][c].stale
+                                   || (head_order_ok[s][c] && !stall_cls[c]))) begin
             cand_s.push_back(s);
             cand_c.push_back(c);
           end
@@ -386,7 +412,8 @@ module qps_tb_order_queue_env
 
       if (pick_s >= 0) begin
         automatic int i = head_index(pick_s, pick_c);
-        if (!drain_mode) begin
+        if (queue[pick_s][i].token.stale) stale_picks++;
+        if (!drain_mode && !queue[pick_s][i].token.stale) begin
           forbidden_checks++;
           check(!forbidden_pass(pick_s, i), $sformatf(
                 "forbidden pass by source %0d class %0d entry %0d",
@@ -411,6 +438,8 @@ module qps_tb_order_queue_env
           t.cls = qps_class_e'(c);
           t.id = ids[$urandom_range(3)];
           t.token = random_token(s, c, t.id);
+          t.token.stale = closed;
+          t.token.stale_ca = closed && $urandom_range(1);
           if (s == GEN) begin
             t.token.id_based = 1'b0;
             t.token.relaxed  = 1'b0;
@@ -439,11 +468,13 @@ module qps_tb_order_queue_env
       check(all_empty && empty, "queue did not drain at the end");
     end
     check(same_cycle_races > 0, "no take-back raced a pick in the same cycle");
+    check(closes > 0 && stale_picks > 0, "no stale token was picked");
     check(takebacks_taken > 0 && takebacks_refused > 0,
           "take-backs were not both taken and refused");
     $display(
-        "order_queue %s port %0d: %0d picks, %0d take-backs taken, %0d refused, %0d same-cycle races, %0d order checks",
-        NAME, PORT, picks, takebacks_taken, takebacks_refused, same_cycle_races, forbidden_checks);
+        "order_queue %s port %0d: %0d picks, %0d take-backs taken, %0d refused, %0d same-cycle races, %0d order checks, %0d closes, %0d stale picks",
+        NAME, PORT, picks, takebacks_taken, takebacks_refused, same_cycle_races, forbidden_checks,
+        closes, stale_picks);
     finished = 1'b1;
   end
 
