@@ -1,4 +1,4 @@
-// Egress fetch, beat control and unwind
+// Egress context ring, unwind and release
 
 module qps_egress_fetch
   import qps_pkg::*;
@@ -16,7 +16,6 @@ module qps_egress_fetch
     parameter type line_rd_rsp_t = qps_line_rd_rsp_t,
     parameter type gen_req_t = qps_gen_req_t,
     parameter type log_rec_t = qps_log_rec_t,
-    localparam int unsigned WIDTH = qps_port_width(CFG, PORT),
     localparam int unsigned NPORTS = qps_num_ports(CFG),
     localparam int unsigned NSRC = NPORTS + 1,
     localparam int unsigned CTX_W = $clog2(CTX_DEPTH)
@@ -88,14 +87,10 @@ module qps_egress_fetch
 );
 
   localparam int unsigned GEN = NSRC - 1;
-  localparam int unsigned SRC_IDX_W = $clog2(NSRC);
   localparam int unsigned PORT_IDX_W = $clog2(NPORTS);
   localparam int unsigned PTR_W = CTX_W + 1;
-  localparam int unsigned BEAT_DWORDS = WIDTH / 32;
-  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_DWORDS);
   localparam int unsigned BEAT_CNT_W = 5;
   localparam int unsigned LB_COUNT_W = $clog2(LINE_BUF + 1);
-  localparam int unsigned SOP_LINES = qps_sop_lines(WIDTH);
   localparam logic [QPS_PORT_W-1:0] GEN_LOG_PORT = '1;
 
   typedef struct packed {
@@ -216,80 +211,57 @@ module qps_egress_fetch
     end
   end
 
-  // Header read requests, one outstanding grant per cycle
-  logic                             hreq_valid;
-  logic        [     QPS_SRC_W-1:0] hreq_store;
-  logic        [   QPS_ENTRY_W-1:0] hreq_entry;
-  logic        [         CTX_W-1:0] hreq_ctx;
-  logic                             hdr_grant;
-  logic                             hdr_load;
-  logic                             hdr_pending;
-  logic        [QPS_HDR_RD_LAT-1:0] hpipe_valid;
-  logic        [         CTX_W-1:0] hpipe_ctx   [QPS_HDR_RD_LAT];
-  logic                             hrsp_now;
-  logic        [         CTX_W-1:0] hrsp_ctx;
-  hdr_rd_rsp_t                      hrsp;
-
-  assign hdr_grant = hreq_valid && (32'(hreq_store) < NSRC) && hdr_rd_gnt[SRC_IDX_W'(hreq_store)];
-  assign hdr_pending = hdr_ptr != alloc_ptr;
-  assign hdr_load = (!hreq_valid || hdr_grant) && (hdr_pending || pick_valid);
-  assign hrsp_now = hpipe_valid[QPS_HDR_RD_LAT-1];
-  assign hrsp_ctx = hpipe_ctx[QPS_HDR_RD_LAT-1];
-  assign hrsp = hdr_rd_rsp[SRC_IDX_W'(ctx[hrsp_ctx].src)];
-
-  always_comb begin
-    hdr_rd_req = '0;
-    hdr_rd_req.valid = hreq_valid;
-    hdr_rd_req.store = hreq_store;
-    hdr_rd_req.entry = hreq_entry;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hreq_valid  <= 1'b0;
-      hpipe_valid <= '0;
-    end else begin
-      if (hdr_load) hreq_valid <= 1'b1;
-      else if (hdr_grant) hreq_valid <= 1'b0;
-      hpipe_valid <= {hpipe_valid[QPS_HDR_RD_LAT-2:0], hdr_grant};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (hdr_load) begin
-      hreq_ctx <= slot(hdr_ptr);
-      if (hdr_pending) begin
-        hreq_store <= ctx[slot(hdr_ptr)].src;
-        hreq_entry <= ctx[slot(hdr_ptr)].token.entry;
-      end else begin
-        hreq_store <= pick_src;
-        hreq_entry <= pick_token.entry;
-      end
-    end
-    hpipe_ctx[0] <= hreq_ctx;
-    for (int k = 1; k < QPS_HDR_RD_LAT; k++) hpipe_ctx[k] <= hpipe_ctx[k-1];
-  end
-
-  // Header fields needed by the beat stage
+  // Header reads and the fields the beat stage needs
+  logic                    hdr_grant;
+  logic                    hdr_load;
+  logic                    hdr_pending;
+  logic [       CTX_W-1:0] hreq_ctx;
+  logic                    hrsp_now;
+  logic [       CTX_W-1:0] hrsp_ctx;
+  hdr_rd_rsp_t             hrsp;
   logic [QPS_HDR_BITS-1:0] rsp_hdr;
   logic                    rsp_hdr4;
   logic [            11:0] rsp_body;
-  logic [            11:0] rsp_total;
   logic [  BEAT_CNT_W-1:0] rsp_beats;
   logic [QPS_DWORDS_W-1:0] rsp_last;
   logic                    rsp_cfg_write;
 
-  always_comb begin
-    rsp_hdr = hrsp.hdr.hdr;
-    rsp_hdr4 = qps_hdr_is_4dw(rsp_hdr);
-    rsp_body = {1'b0, qps_hdr_payload_dw(rsp_hdr)} + 12'(qps_hdr_td(rsp_hdr));
-    rsp_total = rsp_body + (rsp_hdr4 ? 12'd4 : 12'd3);
-    rsp_beats = BEAT_CNT_W'((rsp_total + 12'(BEAT_DWORDS - 1)) >> BEAT_SHIFT);
-    rsp_last = QPS_DWORDS_W'(((rsp_total - 12'd1) & 12'(BEAT_DWORDS - 1)) + 12'd1);
-    rsp_cfg_write = qps_hdr_has_data(rsp_hdr) &&
-        (qps_hdr_type(rsp_hdr) == 5'b00100 || qps_hdr_type(rsp_hdr) == 5'b00101 ||
-         qps_hdr_type(rsp_hdr) == 5'b00010);
-  end
+  assign hdr_pending = hdr_ptr != alloc_ptr;
+
+  qps_egress_header #(
+      .CFG(CFG),
+      .PORT(PORT),
+      .CTX_DEPTH(CTX_DEPTH),
+      .BEAT_CNT_W(BEAT_CNT_W),
+      .hdr_rd_req_t(hdr_rd_req_t),
+      .hdr_rd_rsp_t(hdr_rd_rsp_t)
+  ) u_header (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pick_valid(pick_valid),
+      .pick_src(pick_src),
+      .pick_entry(pick_token.entry),
+      .hdr_pending(hdr_pending),
+      .pending_ctx(slot(hdr_ptr)),
+      .pending_src(ctx[slot(hdr_ptr)].src),
+      .pending_entry(ctx[slot(hdr_ptr)].token.entry),
+      .hdr_rd_req(hdr_rd_req),
+      .hdr_rd_gnt(hdr_rd_gnt),
+      .hdr_rd_rsp(hdr_rd_rsp),
+      .rsp_src(ctx[hrsp_ctx].src),
+      .hdr_grant(hdr_grant),
+      .hdr_load(hdr_load),
+      .hreq_ctx(hreq_ctx),
+      .hrsp_now(hrsp_now),
+      .hrsp_ctx(hrsp_ctx),
+      .hrsp(hrsp),
+      .rsp_hdr(rsp_hdr),
+      .rsp_hdr4(rsp_hdr4),
+      .rsp_body(rsp_body),
+      .rsp_beats(rsp_beats),
+      .rsp_last(rsp_last),
+      .rsp_cfg_write(rsp_cfg_write)
+  );
 
   // Live-context snoop from the header grant until the tail is final
   logic  [CTX_DEPTH-1:0] snoop_hit;
@@ -306,12 +278,8 @@ module qps_egress_fetch
 
   // Line reads with lookahead
   logic                      lreq_valid;
-  logic [    QPS_LINE_W-1:0] lreq_line;
   logic [         CTX_W-1:0] lreq_ctx;
   logic [    LB_COUNT_W-1:0] lb_used;
-  logic [QPS_BUF_RD_LAT-1:0] lpipe_valid;
-  logic [         CTX_W-1:0] lpipe_ctx     [QPS_BUF_RD_LAT];
-  logic [    QPS_LINE_W-1:0] lpipe_line    [QPS_BUF_RD_LAT];
   logic                      line_grant;
   logic                      fetch_exists;
   logic                      fetch_skip;
@@ -322,11 +290,8 @@ module qps_egress_fetch
   logic [         CTX_W-1:0] lrsp_ctx;
   logic                      free_now;
 
-  assign line_grant = lreq_valid && line_rd_gnt;
   assign fetch_ctx = slot(fetch_ptr);
   assign fetch_exists = fetch_ptr != alloc_ptr;
-  assign lrsp_now = lpipe_valid[QPS_BUF_RD_LAT-1];
-  assign lrsp_ctx = lpipe_ctx[QPS_BUF_RD_LAT-1];
 
   always_comb begin
     // Each stage reads only some fields of its context
@@ -344,222 +309,115 @@ module qps_egress_fetch
         && ctx[lrsp_ctx].cls != QPS_CLS_NP;
   end
 
-  logic                  free_valid;
-  logic [QPS_LINE_W-1:0] free_line;
-
-  always_comb begin
-    line_rd_req = '0;
-    line_rd_req.valid = lreq_valid;
-    line_rd_req.line = lreq_line;
-    line_free = '0;
-    line_free.valid = free_valid;
-    line_free.line = free_line;
-  end
-
   // Line buffer
   lb_entry_t                          lb_head;
   logic                               lb_empty;
   logic                               lb_pop;
   logic                               lb_discard;
   logic                               build_pop;
-  logic                               lb_full;
   logic      [$clog2(LINE_BUF+1)-1:0] lb_count;
 
   assign lb_discard = !lb_empty && ctx[lb_head.ctx].done;
   assign lb_pop = lb_discard || build_pop;
 
-  // Keep the data and the context index in two FIFOs that move together. The
-  // flow maps a single array above 4,096 bits to a RAM macro, and the line
-  // buffer must be read in the cycle it is addressed.
-  qps_fifo #(
-      .data_t(logic [QPS_LINE_BITS-1:0]),
-      .DEPTH (LINE_BUF)
-  ) u_line_buf (
+  qps_egress_line #(
+      .CTX_DEPTH(CTX_DEPTH),
+      .LINE_BUF(LINE_BUF),
+      .line_ref_t(line_ref_t),
+      .line_rd_rsp_t(line_rd_rsp_t)
+  ) u_line (
       .clk(clk),
       .rst_n(rst_n),
-      .push(lrsp_now),
-      .push_data(line_rd_rsp.data),
-      .pop(lb_pop),
-      .head(lb_head.data),
-      .empty(lb_empty),
-      .full(lb_full),
-      .count(lb_count)
+      .fetch_issue(fetch_issue),
+      .fetch_ctx(fetch_ctx),
+      .fetch_line(ctx[fetch_ctx].lines[ctx[fetch_ctx].issued]),
+      .lreq_valid(lreq_valid),
+      .lreq_ctx(lreq_ctx),
+      .line_grant(line_grant),
+      .lb_used(lb_used),
+      .lrsp_now(lrsp_now),
+      .lrsp_ctx(lrsp_ctx),
+      .free_now(free_now),
+      .lb_data(lb_head.data),
+      .lb_ctx(lb_head.ctx),
+      .lb_empty(lb_empty),
+      .lb_count(lb_count),
+      .lb_pop(lb_pop),
+      .line_rd_req(line_rd_req),
+      .line_rd_gnt(line_rd_gnt),
+      .line_rd_rsp(line_rd_rsp),
+      .line_free(line_free)
   );
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  qps_fifo #(
-      .data_t(logic [CTX_W-1:0]),
-      .DEPTH (LINE_BUF)
-  ) u_line_ctx (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(lrsp_now),
-      .push_data(lrsp_ctx),
-      .pop(lb_pop),
-      .head(lb_head.ctx),
-      .empty(),
-      .full(),
-      .count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lreq_valid <= 1'b0;
-      lb_used <= '0;
-      lpipe_valid <= '0;
-      free_valid <= 1'b0;
-    end else begin
-      if (fetch_issue) lreq_valid <= 1'b1;
-      else if (line_grant) lreq_valid <= 1'b0;
-      lb_used <= lb_used + LB_COUNT_W'(fetch_issue) - LB_COUNT_W'(lb_pop);
-      lpipe_valid <= {lpipe_valid[QPS_BUF_RD_LAT-2:0], line_grant};
-      free_valid <= free_now;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fetch_issue) begin
-      lreq_line <= ctx[fetch_ctx].lines[ctx[fetch_ctx].issued];
-      lreq_ctx  <= fetch_ctx;
-    end
-    lpipe_ctx[0]  <= lreq_ctx;
-    lpipe_line[0] <= lreq_line;
-    for (int k = 1; k < QPS_BUF_RD_LAT; k++) begin
-      lpipe_ctx[k]  <= lpipe_ctx[k-1];
-      lpipe_line[k] <= lpipe_line[k-1];
-    end
-    free_line <= lpipe_line[QPS_BUF_RD_LAT-1];
-  end
 
   // Beat stage
-  logic [BEAT_CNT_W-1:0] beat_idx;
-  logic                  build_started;
-  logic [     CTX_W-1:0] build_ctx;
-  logic                  build_exists;
-  logic                  build_advance;
-  logic                  deliver;
-  logic                  deliver_miss;
-  logic                  release_busy;
-  logic [ CTX_DEPTH-1:0] bad_ready;
-  logic                  bad_release;
-  logic [     CTX_W-1:0] bad_ctx;
-  logic                  build_bad;
-  logic                  nullify_owed;
-  logic                  nullify_due;
-  logic                  nullify_load;
+  logic             build_started;
+  logic [CTX_W-1:0] build_ctx;
+  logic             build_exists;
+  logic             build_advance;
+  logic             deliver;
+  logic             deliver_miss;
+  logic             bad_release;
+  logic [CTX_W-1:0] bad_ctx;
+  logic             nullify_owed;
 
   assign build_ctx = slot(build_ptr);
   assign build_exists = build_ptr != alloc_ptr;
 
-  // Delivered only if link_up was high at the eop handshake
-  assign deliver = accept && accept_eop && !accept_nullify && link_up && !ctx[accept_ctx].lost;
-  assign deliver_miss = accept && !accept_nullify && !link_up;
-  assign release_busy = deliver;
-
-  // Release a bad context at once, oldest first, without waiting for the transmit register.
-  // An ungranted line read still names the entry, so that context waits for its grant.
-  always_comb begin
-    for (int i = 0; i < CTX_DEPTH; i++)
-    bad_ready[i] = ctx_valid[i] && !ctx[i].done && ctx[i].hdr_valid && ctx[i].tail_seen
-        && bad_state(ctx[i].state) && !(lreq_valid && lreq_ctx == CTX_W'(i));
-    bad_ctx = slot(head_ptr);
-    for (int k = CTX_DEPTH - 1; k >= 0; k--) begin
-      if (bad_ready[slot(head_ptr)+CTX_W'(k)]) bad_ctx = slot(head_ptr) + CTX_W'(k);
-    end
-    bad_release = open && !release_busy && |bad_ready;
-    build_bad   = bad_release && build_exists && bad_ctx == build_ctx;
-  end
-
-  // A released TLP whose sop went out still owes its nullified eop beat
-  assign nullify_due = nullify_owed || (build_bad && build_started);
-
-  always_comb begin
-    // Each stage reads only some fields of its context
-    /* verilator lint_off UNUSEDSIGNAL */
-    ctx_t bc;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [BEAT_CNT_W-1:0] chunk;
-    logic last;
-    logic need_line;
-    logic line_ok;
-    logic tail_ok;
-    logic [QPS_LCOUNT_W-1:0] sop_lines;
-    logic primed;
-    logic bad;
-    bc = ctx[build_ctx];
-    chunk = (WIDTH == QPS_LINE_BITS) ? beat_idx : (beat_idx >> 1);
-    last = beat_idx == bc.beats - 1'b1;
-    need_line = chunk < BEAT_CNT_W'(bc.token.lines);
-    line_ok = !need_line || (!lb_empty && lb_head.ctx == build_ctx);
-    tail_ok = !last || (bc.tail_seen && bc.state == QPS_TAIL_GOOD);
-    bad = bc.tail_seen && bad_state(bc.state);
-
-    // Hold the sop until the first lines are buffered, so that a line read that
-    // waits for its bank later in the TLP does not leave a beat without data
-    sop_lines = (32'(bc.token.lines) < SOP_LINES) ? bc.token.lines : QPS_LCOUNT_W'(SOP_LINES);
-    primed = beat_idx != '0 || 32'(lb_count) >= 32'(sop_lines);
-
-    beat_load = 1'b0;
-    beat_sop = beat_idx == '0;
-    beat_eop = last;
-    beat_nullify = 1'b0;
-    beat_first = chunk == '0;
-    beat_half = (WIDTH != QPS_LINE_BITS) && beat_idx[0];
-    beat_use_line = need_line;
-    beat_use_inline = chunk == '0 && bc.inline_body;
-    beat_hdr4 = bc.hdr4;
-    beat_line_done = need_line && ((WIDTH == QPS_LINE_BITS) || beat_idx[0] || last);
-    beat_dwords = last ? bc.last_dwords : QPS_DWORDS_W'(BEAT_DWORDS);
-    beat_ctx = build_ctx;
-    beat_hdr = ctx_hdr[build_ctx];
-    beat_inline = ctx_inline[build_ctx];
-    beat_line = lb_head.data;
-    build_pop = 1'b0;
-    build_advance = 1'b0;
-    nullify_load = 1'b0;
-
-    // Skip a context released ahead of the build stage, and a stale one
-    if (open && build_exists && (bc.drain || (bc.hdr_valid && (bc.done || build_bad))))
-      build_advance = 1'b1;
-
-    if (nullify_due || (closing && build_started)) begin
-      // Close the framing of a released or unwound TLP before the next one starts
-      if (beat_ready) begin
-        beat_load = 1'b1;
-        nullify_load = 1'b1;
-        beat_sop = 1'b0;
-        beat_eop = 1'b1;
-        beat_nullify = 1'b1;
-        beat_line_done = 1'b0;
-        beat_dwords = QPS_DWORDS_W'(BEAT_DWORDS);
-      end
-    end else if (open && build_exists && bc.hdr_valid && !bc.done && !bc.drain && !bad && line_ok
-                 && tail_ok && primed && beat_ready && (beat_idx != '0 || link_up)) begin
-      // No TLP starts in the cycle the link falls, before the port closes,
-      // because a hot reset could cut it before its nullified eop
-      beat_load = 1'b1;
-      build_pop = beat_line_done;
-      build_advance = last;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_idx <= '0;
-      build_started <= 1'b0;
-      nullify_owed <= 1'b0;
-    end else begin
-      nullify_owed <= nullify_due && !nullify_load;
-      if (build_advance || nullify_load) begin
-        beat_idx <= '0;
-        build_started <= 1'b0;
-      end else if (beat_load) begin
-        beat_idx <= beat_idx + 1'b1;
-        build_started <= 1'b1;
-      end
-    end
-  end
+  qps_egress_build #(
+      .CFG(CFG),
+      .PORT(PORT),
+      .CTX_DEPTH(CTX_DEPTH),
+      .LINE_BUF(LINE_BUF),
+      .BEAT_CNT_W(BEAT_CNT_W),
+      .ctx_t(ctx_t)
+  ) u_build (
+      .clk(clk),
+      .rst_n(rst_n),
+      .open(open),
+      .closing(closing),
+      .link_up(link_up),
+      .ctx_valid(ctx_valid),
+      .ctx(ctx),
+      .ctx_hdr(ctx_hdr),
+      .ctx_inline(ctx_inline),
+      .head_ctx(slot(head_ptr)),
+      .build_ctx(build_ctx),
+      .build_exists(build_exists),
+      .lreq_valid(lreq_valid),
+      .lreq_ctx(lreq_ctx),
+      .lb_empty(lb_empty),
+      .lb_ctx(lb_head.ctx),
+      .lb_data(lb_head.data),
+      .lb_count(lb_count),
+      .beat_load(beat_load),
+      .beat_sop(beat_sop),
+      .beat_eop(beat_eop),
+      .beat_nullify(beat_nullify),
+      .beat_first(beat_first),
+      .beat_half(beat_half),
+      .beat_use_line(beat_use_line),
+      .beat_use_inline(beat_use_inline),
+      .beat_hdr4(beat_hdr4),
+      .beat_line_done(beat_line_done),
+      .beat_dwords(beat_dwords),
+      .beat_ctx(beat_ctx),
+      .beat_hdr(beat_hdr),
+      .beat_inline(beat_inline),
+      .beat_line(beat_line),
+      .beat_ready(beat_ready),
+      .accept(accept),
+      .accept_eop(accept_eop),
+      .accept_nullify(accept_nullify),
+      .accept_ctx(accept_ctx),
+      .build_pop(build_pop),
+      .build_advance(build_advance),
+      .build_started(build_started),
+      .nullify_owed(nullify_owed),
+      .deliver(deliver),
+      .deliver_miss(deliver_miss),
+      .bad_release(bad_release),
+      .bad_ctx(bad_ctx)
+  );
 
   // Unwind of a closed port, one context per cycle from the oldest
   logic                          release_valid;
@@ -815,10 +673,6 @@ module qps_egress_fetch
   assert property (@(posedge clk) disable iff (!rst_n)
       hrsp_now |-> hrsp.valid && 32'(hrsp.reader) == PORT)
   else $error("qps_egress_fetch: header response missing");
-  assert property (@(posedge clk) disable iff (!rst_n) lrsp_now |-> line_rd_rsp.valid)
-  else $error("qps_egress_fetch: line response missing");
-  assert property (@(posedge clk) disable iff (!rst_n) !lrsp_now |-> !line_rd_rsp.valid)
-  else $error("qps_egress_fetch: line response without a read");
   assert property (@(posedge clk) disable iff (!rst_n)
       hrsp_now && !hrsp.final_valid && 32'(ctx[hrsp_ctx].src) != GEN |->
       ctx[hrsp_ctx].seen || snoop_hit[hrsp_ctx])
@@ -835,27 +689,12 @@ module qps_egress_fetch
       qps_hdr_payload_dw(rsp_hdr), qps_hdr_td(rsp_hdr)
   ))
   else $error("qps_egress_fetch: token line count does not match the header");
-  assert property (@(posedge clk) disable iff (!rst_n) lrsp_now |-> !lb_full)
-  else $error("qps_egress_fetch: line buffer full at a response");
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(lb_count) <= 32'(lb_used))
-  else $error("qps_egress_fetch: line buffer holds more than was read");
-  assert property (@(posedge clk) disable iff (!rst_n) lb_used <= LB_COUNT_W'(LINE_BUF))
-  else $error("qps_egress_fetch: line lookahead overrun");
   assert property (@(posedge clk) disable iff (!rst_n) gen_req.valid && !gen_req_ready |=> gen_req.valid && $stable(
       gen_req
   ))
   else $error("qps_egress_fetch: generator request changed while waiting");
-  assert property (@(posedge clk) disable iff (!rst_n) !(deliver && bad_release))
-  else $error("qps_egress_fetch: two releases in one cycle");
-  assert property (@(posedge clk) disable iff (!rst_n) nullify_owed |-> !build_started)
-  else $error("qps_egress_fetch: TLP started before the nullified eop owed ahead of it");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      nullify_owed && beat_ready |-> beat_load && beat_nullify && beat_eop)
-  else $error("qps_egress_fetch: owed nullified eop not sent when ready");
   assert property (@(posedge clk) disable iff (!rst_n) accept && accept_eop && !accept_nullify |-> !ctx[accept_ctx].done)
   else $error("qps_egress_fetch: eop of a context already ended");
-  assert property (@(posedge clk) disable iff (!rst_n) beat_load && !beat_nullify |-> !ctx[beat_ctx].token.stale)
-  else $error("qps_egress_fetch: beat of a stale token");
   assert property (@(posedge clk) disable iff (!rst_n) accept && !accept_nullify |-> !ctx[accept_ctx].token.stale)
   else $error("qps_egress_fetch: stale token reached the link");
   assert property (@(posedge clk) disable iff (!rst_n) fetch_issue |-> !ctx[fetch_ctx].drain)

@@ -11,6 +11,9 @@ rtl/qps_config_bridge.sv
 rtl/qps_config_interrupt.sv
 rtl/qps_contain_port.sv
 rtl/qps_egress_beat.sv
+rtl/qps_egress_line.sv
+rtl/qps_egress_build.sv
+rtl/qps_egress_header.sv
 rtl/qps_egress_fetch.sv
 rtl/qps_egress_path_queue.sv
 rtl/qps_egress_sched.sv

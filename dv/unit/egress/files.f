@@ -5,6 +5,9 @@ rtl/qps_rr_arb.sv
 rtl/qps_egress_path_queue.sv
 rtl/qps_order_queue.sv
 rtl/qps_egress_sched.sv
+rtl/qps_egress_line.sv
+rtl/qps_egress_build.sv
+rtl/qps_egress_header.sv
 rtl/qps_egress_fetch.sv
 rtl/qps_egress_beat.sv
 rtl/qps_egress.sv
