@@ -67,6 +67,11 @@ the same cycle or earlier, so a header read granted in the next cycle sees
 it. FIFOs are sized by ``qps_path_depth`` and never refuse a token. A token
 with more than one egress has ``shared`` set, and its readers free no lines.
 
+Sources leave ``stale`` and ``stale_ca`` at 0, and each egress stamps the
+tokens it takes. A token enqueued in a cycle in which ``port_open`` of the
+egress is low gets ``stale`` set. It also gets ``stale_ca`` set when
+``port_contained`` and CPL_CA of the port were high in that cycle.
+
 Take-back
 ~~~~~~~~~
 
@@ -219,25 +224,31 @@ the trigger enables of its port (POISON_EN with POISON_ARM, OVERFLOW_EN and
 MALFORMED_EN), so it can close itself before ``contain_drop`` arrives.
 ``fc_enable`` allows an ingress to raise ``fc_valid``. ``quiescent`` says an
 ingress holds no entry or line, and ``drained`` says a closed egress holds
-no token, no picked TLP, no beat in its transmit register, no generator
-request and no INTx message being consumed. ``drained`` is taken from the
-current state, not registered, so a token that arrives in the cycle in which
-the port reopens is sent on the new link. After a close, ``fc_enable`` rises at least three cycles after the
+no fresh token, no fresh picked TLP, no beat in its transmit register, no
+generator request of a fresh token and no fresh INTx message being consumed.
+Stale tokens never hold it low. ``drained`` is taken from the current state,
+not registered. A token enqueued in the cycle in which ``port_open`` rises is
+fresh and is sent on the new link, and one enqueued while ``port_open`` is
+low is stale (see Stale tokens).
+
+After a close, ``fc_enable`` rises at least three cycles after the
 last close or release event, in a cycle after one in which the port was
 quiescent and drained, and only when its ``link_up`` and ``fc_limit_valid``
 have both been seen low since the close. ``port_open`` then rises with the
 registered ``link_up``, but only in a cycle after one in which the egress was
 drained, and stays high while the link is up. A token routed toward the port
-between ``fc_enable`` and link-up is therefore answered or dropped by the
-closed egress before the port opens. The containment unit registers
+between ``fc_enable`` and link-up is stale, so the egress answers or drops it
+before or after the port opens, and it never holds the port closed. The
+containment unit registers
 ``drained`` for this, because the egress derives it from ``port_open``.
 
 A link-down is a surprise when the port's controls were quiet in every cycle
 in which the link was up, so a containment latched in the cycle the link
 falls does not hide it. The egress sees ``link_up`` one cycle late through
 ``port_open``, so its stall timer can still count in the first cycle the link
-is down. The containment unit ignores a stall whose last counted cycle had
-``link_up`` low.
+is down. The stall timer counts only while the egress holds a fresh token or a
+fresh picked TLP and no beat is accepted. The containment unit ignores a
+stall whose last counted cycle had ``link_up`` low.
 
 Ingress
 -------
@@ -536,6 +547,24 @@ cycle in order, with a lookahead bounded by the line buffer. The beat stage
 builds each beat from the header and the line at the head of the line
 buffer, and frees each line once its last byte has been loaded.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``qps_egress_sched``
+     - Eligibility, credit gating, weighted arbitration and the drain arbiter
+   * - ``qps_egress_fetch``
+     - Context ring, live-context copy, unwind, release, generator requests and records
+   * - ``qps_egress_header``
+     - Header read requests and the header fields the beat stage needs
+   * - ``qps_egress_line``
+     - Line reads with lookahead, line buffer and line frees
+   * - ``qps_egress_build``
+     - Beat commands, delivery and the release of bad contexts
+   * - ``qps_egress_beat``
+     - Beat assembly and the transmit register
+
 Pipeline
 ~~~~~~~~
 
@@ -677,15 +706,59 @@ A context then stays in the ring for five cycles (pick, header request,
 two cycles of header read, unwind), so the four contexts drain about four
 tokens every five cycles while every header read is granted at once.
 
+Stale tokens
+~~~~~~~~~~~~
+
+A token with ``stale`` set is dropped or answered when it reaches the head,
+also after the port has opened again. The scheduler keeps stale heads out of
+the registered eligibility and picks them through the drain arbiter that
+serves a closed port, so a stale head is eligible whatever the partner's
+credits and the ordering checks say. When an open port has both stale and
+fresh heads it alternates one stale pick and one fresh pick. A stale pick
+consumes no partner credits and enters the ring as a drain. The fetch stage
+reads no lines for it and the beat stage skips it. It is unwound at the head
+of the ring as on a closed port, except that an open port unwinds it only in
+a cycle without a delivery or a bad release, because those use the same
+``release_out`` register. A stale request goes to the generator with the
+status recorded at its enqueue (CA when ``stale_ca`` is set, UR otherwise).
+A fresh request unwound at a close gets CA when the port is contained with
+CPL_CA set at the unwind.
+
+Each path FIFO counts its fresh tokens, and the order queue shows whether any
+is left. ``drained``, the reopen of the egress and the stall timer use that
+flag and the fresh contexts of the ring. The egress therefore opens again
+once no fresh context is left, even while stale contexts are still being
+unwound, and a stale backlog drained after the reopen never starts the stall
+timer. A stale INTx message on the upstream port is still consumed, but it
+does not hold ``drained`` low.
+
+A stale posted TLP is popped like any other, so it counts as a posted
+departure for the barrier and the ID counters of its path. Because the port
+reopens only without fresh tokens, every FIFO holds only stale tokens at the
+reopen, and while the port stays open every stale token of a FIFO precedes
+every fresh one. While the port is closed, stale tokens queue behind the
+fresh ones that wait to be drained. A fresh TLP toward an open port can wait
+for the stale tokens of every path of its egress, one pick in two, and not
+only for those of its own path.
+
+The following rules are checked by assertions in every run.
+
+* A FIFO never holds two groups of fresh tokens with stale tokens between
+  them, and its fresh count matches its contents.
+* No fresh token is enqueued while the port is closed, and the port never
+  opens with a fresh token or fresh context left.
+* A stale token is never picked for the link, never consumes partner credits
+  and never reaches the transmit register.
+
 Reset
 ~~~~~
 
-The fetch stage resets only its valid bits, pointers, counters and flags: the
-ring pointers, the context valids, the per-context tail state, flags and line
-counters, the request and pipeline valids, the lookahead count, the beat
-index and the valids of ``release_out``, ``line_free``, ``gen_req``,
-``log_rec`` and the credit restore. The token, header fields and line indices
-of each context, the header and line read addresses and their context tags,
-and the data fields of those outputs are loaded before their valid is set
-and are not reset. Every reader qualifies them with a valid bit or a ring
+The fetch stage and its header, line and beat units reset only their valid
+bits, pointers, counters and flags: the ring pointers, the context valids,
+the per-context tail state, flags and line counters, the request and
+pipeline valids, the lookahead count, the beat index and the valids of
+``release_out``, ``line_free``, ``gen_req``, ``log_rec`` and the credit
+restore. The token, header fields and line indices of each context, the
+header and line read addresses and their context tags, and the data fields
+of those outputs are loaded before their valid is set and are not reset. Every reader qualifies them with a valid bit or a ring
 pointer.
