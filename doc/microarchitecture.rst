@@ -148,6 +148,22 @@ or Deassert_INTx that the configuration unit builds from the event enters
 the ring only later, through the generator path. Header reads of the fetch
 stage have priority, so under a pick in every cycle the consumption waits.
 
+A message that port k received before the link-down or containment that
+cleared its wires is ignored when it is consumed, also after the port has
+opened again, and no state beyond ``port_open`` is needed for that. The
+message holds its entry in the header store of port k from its sop until the
+upstream egress releases it, and the egress releases it in the cycle of its
+``intx_evt`` pulse or later, never earlier. The egress must keep that order.
+Port k reopens only after a cycle in which its ingress is quiescent, so
+``fc_enable`` rises at least two cycles after the pulse, and ``port_open``
+rises only after that, with link-up. The pulse therefore finds ``port_open``
+of port k low, and the configuration unit ignores it. The reopen does not
+wait for an egress with nothing queued, and the guarantee does not need it,
+because it rests on the ingress alone. The containment unit testbench holds the
+ingress of a port busy across a surprise link-down and the release, and checks
+that the port stays closed until the ingress is quiescent and opens in the
+cycle after link-up even while stale tokens are queued toward it.
+
 Line store
 ~~~~~~~~~~
 
@@ -173,6 +189,21 @@ when the request was received, and the generator builds the Completer ID
 from it, so a Secondary Bus Number written in between cannot move the answer
 to another bridge. An egress request is answered by the bridge of its own
 port, and a local configuration access by the ID it was addressed to.
+
+An egress hands a stale non-posted request to the generator with the status
+that its token recorded at enqueue (UR, or CA while the port was contained
+with CPL_CA set). That happens also after the port has opened again, and the
+generator answers with ``status`` as given, because it has no input of port
+state. An egress request waits in no queue. The round robin over the 2N+1
+requesters takes it within one round while the two-entry read queue has room,
+and the completion is enqueued four cycles after its header read is
+granted. In the generator testbench, with every requester offering a request
+in most cycles and one egress at a time offering one per cycle, the slowest
+answer to a closed-port request was enqueued 44 cycles after it was offered
+(storage build, ``make test``, run unit_tlp_gen on seeds 1 to 3). UR answers
+from an ingress wait in a FIFO as deep as the port's NP entries, and under the
+same saturated load the slowest was enqueued after 346 cycles. The
+specification bounds only the answers owed by a closed port.
 
 Log records
 ~~~~~~~~~~~
@@ -218,26 +249,43 @@ receives and catch the TLP it has open (see TLP open at a trigger).
 the trigger enables of its port (POISON_EN with POISON_ARM, OVERFLOW_EN and
 MALFORMED_EN), so it can close itself before ``contain_drop`` arrives.
 ``fc_enable`` allows an ingress to raise ``fc_valid``. ``quiescent`` says an
-ingress holds no entry or line, and ``drained`` says a closed egress holds
-no token, no picked TLP, no beat in its transmit register, no generator
-request and no INTx message being consumed. ``drained`` is taken from the
-current state, not registered, so a token that arrives in the cycle in which
-the port reopens is sent on the new link. After a close, ``fc_enable`` rises at least three cycles after the
-last close or release event, in a cycle after one in which the port was
-quiescent and drained, and only when its ``link_up`` and ``fc_limit_valid``
-have both been seen low since the close. ``port_open`` then rises with the
-registered ``link_up``, but only in a cycle after one in which the egress was
-drained, and stays high while the link is up. A token routed toward the port
-between ``fc_enable`` and link-up is therefore answered or dropped by the
-closed egress before the port opens. The containment unit registers
-``drained`` for this, because the egress derives it from ``port_open``.
+ingress holds no entry or line. ``drained`` says a closed egress holds no
+fresh token, no picked TLP, no beat in its transmit register, no generator
+request of a fresh token and no INTx message being consumed. Stale tokens
+(queued while the port was closed) never hold ``drained`` low.
+
+After a close, ``fc_enable`` rises when all of these hold:
+
+* the port is not contained,
+* at least three cycles have passed since the last close or release event,
+  so that ``drained`` already reflects the close,
+* ``link_up`` and ``fc_limit_valid`` have both been seen low since the close,
+* the ingress is quiescent and the egress is drained in the same cycle.
+
+``fc_enable`` and the fall of ``link_disable`` follow one cycle after the
+last of these, and at most five cycles after a release write. An assertion
+in ``qps_contain_port`` checks that a port that is not contained, whose old
+link has been seen down and that is quiescent and drained stays closed for at
+most four cycles.
+``port_open`` then rises in the cycle after ``link_up`` rises (the registered
+``link_up``) and stays high while the link is up. It does not wait for the
+egress to be drained again, because a token queued while the port was closed
+is stale and is answered or dropped at the head even after the reopen.
+
+The reopen bound of the specification (16 cycles) counts from the events
+themselves. The rest of it is spent before these inputs change, in the
+ingress (last release to ``quiescent``) and the egress (last answer to
+``drained``), and after ``fc_enable``, in the credit manager that raises
+``fc_valid``.
 
 A link-down is a surprise when the port's controls were quiet in every cycle
 in which the link was up, so a containment latched in the cycle the link
 falls does not hide it. The egress sees ``link_up`` one cycle late through
 ``port_open``, so its stall timer can still count in the first cycle the link
 is down. The containment unit ignores a stall whose last counted cycle had
-``link_up`` low.
+``link_up`` low. The stall timer counts only while a fresh token is queued
+toward the port, so a stale backlog drained after a reopen never raises
+``stalled``, and the containment unit takes ``stalled`` as it comes.
 
 Ingress
 -------

@@ -149,7 +149,6 @@ module qps_contain_port
   logic                     disable_hold;
   logic                     disable_hold_next;
   logic                     open_q;
-  logic                     drained_q;
 
   // Error status
   logic                     surprise_q;
@@ -216,11 +215,9 @@ module qps_contain_port
       link_clean <= 1'b0;
       stalled_q  <= 1'b0;
       open_q     <= 1'b0;
-      drained_q  <= 1'b0;
     end else begin
       link_up_q <= link_up;
       open_q <= port_open;
-      drained_q <= egress_drained;
       stalled_q <= egress_stalled;
       if (link_rise) link_clean <= controls_quiet;
       else if (link_up) link_clean <= link_clean && controls_quiet;
@@ -276,11 +273,9 @@ module qps_contain_port
     end
   end
 
-  // Drive the port state. At link-up the port opens only after a cycle in which its egress held
-  // nothing, because a request that arrived after the close must be answered, not sent on the new
-  // link. The egress derives drained from port_open, so it is registered here to avoid a loop.
-  assign port_open = link_up_q && !holding && !contained && !disable_hold && !switch_reset &&
-      (open_q || drained_q);
+  // Drive the port state. The port opens in the cycle after link_up rises, whatever is queued
+  // toward it, because every token queued while it was closed is stale and never reaches the link.
+  assign port_open = link_up_q && !holding && !contained && !disable_hold && !switch_reset;
   assign contain_drop = contained;
   assign fc_enable = !holding && !contained && !disable_hold && !switch_reset;
   assign link_disable = DOWN && (link_disable_req || contained || disable_hold);
@@ -482,6 +477,21 @@ module qps_contain_port
   end
 
 `ifndef SYNTHESIS
+  // Count the cycles a port that holds nothing of its last link waits to reopen
+  localparam int unsigned REOPEN_LAG = SETTLE_MAX + 1;
+  logic [2:0] reopen_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reopen_wait <= '0;
+    else if (!fc_enable && !contained && !switch_reset && link_gone && ingress_quiescent &&
+             egress_drained)
+      reopen_wait <= (reopen_wait == '1) ? reopen_wait : reopen_wait + 1'b1;
+    else reopen_wait <= '0;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) reopen_wait <= 3'(REOPEN_LAG))
+  else $error("qps_contain_port %0d: port holds nothing but stays closed", PORT);
+
   assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
   else $error("qps_contain_port %0d: log FIFO holds more than its depth", PORT);
 
@@ -497,10 +507,8 @@ module qps_contain_port
   assert property (@(posedge clk) disable iff (!rst_n) port_open |-> fc_enable && link_up_q)
   else $error("qps_contain_port %0d: open port without link", PORT);
 
-  assert property (@(posedge clk) disable iff (!rst_n) port_open && !open_q |-> $past(
-      egress_drained
-  ))
-  else $error("qps_contain_port %0d: opened while its egress still drained", PORT);
+  assert property (@(posedge clk) disable iff (!rst_n) port_open && !open_q |-> !$past(link_up_q))
+  else $error("qps_contain_port %0d: opened other than in the cycle after link-up", PORT);
 
   assert property (@(posedge clk) disable iff (!rst_n) fc_enable && !$past(
       fc_enable

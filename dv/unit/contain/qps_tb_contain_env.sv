@@ -192,8 +192,6 @@ module qps_tb_contain_env
   bit                             prev_msg_valid;
   bit                             prev_msg_taken;
   bit                             prev_fc_enable [ NPORTS];
-  bit                             prev_port_open [ NPORTS];
-  bit                             prev_drained   [ NPORTS];
   int unsigned                    containments;
   int unsigned                    releases;
   int unsigned                    surprises;
@@ -310,8 +308,6 @@ module qps_tb_contain_env
       bridges[p].gone_prev = 1'b0;
       steady[p] = 0;
       prev_fc_enable[p] = 1'b0;
-      prev_port_open[p] = 1'b0;
-      prev_drained[p] = 1'b0;
       recent_records[p] = 0;
     end
     for (int unsigned i = 0; i < RECORDS; i++) held_valid[i] = 1'b0;
@@ -363,11 +359,10 @@ module qps_tb_contain_env
       check(!port_open[p] || (b.link_q && fc_enable[p] && !switch_reset), $sformatf(
             "port %0d open without its link", p));
 
-      // Open at link-up only after a cycle with nothing queued, then stay open with the link
-      check(port_open[p] == (b.link_q && fc_enable[p] && !switch_reset &&
-                             (prev_port_open[p] || prev_drained[p])), $sformatf(
-            "port %0d open is %b with link %b, credits %b, drained before %b", p, port_open[p],
-            b.link_q, fc_enable[p], prev_drained[p]));
+      // Open in the cycle after link-up once reopened, whatever is queued, then stay open
+      check(port_open[p] == (b.link_q && fc_enable[p] && !switch_reset), $sformatf(
+            "port %0d open is %b with link %b, credits %b", p, port_open[p], b.link_q,
+            fc_enable[p]));
       check(
           hot_reset[p] == (down && (secondary_reset_q[p] || upstream_hold || secondary_reset_q[0])),
           $sformatf("hot_reset of port %0d", p));
@@ -801,6 +796,84 @@ module qps_tb_contain_env
     reg_req <= req;
   endtask
 
+  // An Assert_INTx received before a surprise link-down keeps its entry in the ingress until the
+  // upstream egress has consumed it. The port must stay closed until then, so that the message
+  // finds it closed and is ignored, and then reopen at once and open at the next link-up.
+  task automatic held_message_case();
+    int unsigned port = $urandom_range(1, NPORTS - 1);
+    int unsigned hold = $urandom_range(100, 400);
+    int unsigned waited;
+    bit closed_at_consume;
+
+    $display("[%s] Assert_INTx held across a surprise link-down of port %0d", NAME, port);
+    rst_n <= 1'b0;
+    clear_inputs();
+    for (int unsigned p = 0; p < NPORTS; p++) report_enable[p] <= '0;
+    repeat (4) @(negedge clk);
+    rst_n <= 1'b1;
+
+    // Bring the link up and wait for the port to open
+    waited = 0;
+    while (!fc_enable[port] && waited < 20) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(fc_enable[port], $sformatf("port %0d never enabled its credits", port));
+    link_up[port] <= 1'b1;
+    fc_limit_valid[port] <= 1'b1;
+    repeat (2) @(negedge clk);
+    check(port_open[port], $sformatf("port %0d not open after link-up", port));
+
+    // Receive the message, then lose the link while its entry is held
+    ingress_quiescent[port] <= 1'b0;
+    repeat (5) @(negedge clk);
+    link_up[port] <= 1'b0;
+    @(negedge clk);
+    fc_limit_valid[port] <= 1'b0;
+    repeat (2) @(negedge clk);
+    check(contain_drop[port] && !port_open[port], $sformatf(
+          "surprise link-down of port %0d not contained", port));
+
+    // Release the port while the message still waits upstream
+    reg_req <= '{valid: 1'b1, write: 1'b1, port: QPS_PORT_W'(port), reg_dw: R_CTN_STS,
+                 byte_enable: 4'hF, data: 32'h1};
+    @(negedge clk);
+    reg_req <= '0;
+    for (int unsigned i = 0; i < hold; i++) begin
+      @(negedge clk);
+      check(!fc_enable[port] && !port_open[port] && link_disable[port], $sformatf(
+            "port %0d reopened while its ingress held a message", port));
+
+      // Stale tokens toward the port never hold the reopen
+      egress_drained[port] <= 1'b1;
+    end
+
+    // The upstream egress consumes the message, then releases its entry
+    closed_at_consume = !port_open[port];
+    check(closed_at_consume, $sformatf("port %0d open when its old message was consumed", port));
+    @(negedge clk);
+    ingress_quiescent[port] <= 1'b1;
+    waited = 0;
+    while (!fc_enable[port] && waited < REOPEN_BOUND + 2) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(fc_enable[port] && !link_disable[port], $sformatf(
+          "port %0d did not reopen within %0d cycles of its ingress going quiet", port,
+          REOPEN_BOUND + 2));
+
+    // A stale backlog does not delay the open at link-up
+    egress_drained[port] <= 1'b0;
+    link_up[port] <= 1'b1;
+    @(negedge clk);
+    check(!port_open[port], $sformatf("port %0d open before its link-up was registered", port));
+    @(negedge clk);
+    check(port_open[port], $sformatf("port %0d not open in the cycle after link-up", port));
+    fc_limit_valid[port] <= 1'b1;
+    repeat (4) @(negedge clk);
+    check(port_open[port], $sformatf("port %0d closed again behind a stale backlog", port));
+  endtask
+
   // Run the traffic
   initial run();
 
@@ -869,8 +942,6 @@ module qps_tb_contain_env
         if (link_fell[p]) steady[p] = 0;
         if (switch_count != 0) steady[p] = 0;
         prev_fc_enable[p] = fc_enable[p];
-        prev_port_open[p] = port_open[p];
-        prev_drained[p] = egress_drained_q[p];
       end
       drive_next(cycle >= CYCLES);
     end
@@ -894,6 +965,7 @@ module qps_tb_contain_env
              containments, releases, surprises, messages);
     $display("[%s] %0d surprise link-downs at a containment latch, %0d stalls after a link-down, %0d stalls of a contained port",
              NAME, surprises_at_close, stalls_after_fall, stalls_when_contained);
+    held_message_case();
     done = 1'b1;
   endtask
 

@@ -20,6 +20,7 @@ module qps_tb_tlp_gen_env
   localparam int unsigned MSG_ENTRIES = CFG.gen_msg_entries;
   localparam int unsigned MAX_ERRORS = 30;
   localparam int unsigned RELEASE_TIMEOUT = 400;
+  localparam int unsigned ANSWER_BOUND = 256;
 
   // Request kinds as Fmt and Type
   localparam logic [7:0] K_MRD32 = 8'b000_00000;
@@ -50,6 +51,7 @@ module qps_tb_tlp_gen_env
     bit              enqueued;
     bit              released;
     int unsigned     release_cycle;
+    int unsigned     offer_cycle;
   } request_t;
 
   // One message in flight
@@ -97,6 +99,10 @@ module qps_tb_tlp_gen_env
   int unsigned                       cycle;
   int unsigned                       reset_cycle;
   int unsigned                       completions;
+  int unsigned                       stale_answers;
+  int unsigned                       slowest_answer;
+  int unsigned                       slowest_other;
+  bit                                stale_burst       [     NPORTS];
   int unsigned                       message_count;
   int unsigned                       kind_seen         [          8];
   store_read_t                       store_reads       [          $];
@@ -454,6 +460,16 @@ module qps_tb_tlp_gen_env
             check(enq.token.id_hash == qps_id_hash({byte_of(expected, 4), byte_of(expected, 5)}),
                   "completion ID hash");
             requests[p][s].enqueued = 1'b1;
+            if (request.origin == 1) begin
+              check(cycle - request.offer_cycle <= ANSWER_BOUND, $sformatf(
+                    "answer for closed-port entry %0d enqueued %0d cycles after its request",
+                    entry, cycle - request.offer_cycle));
+              if (cycle - request.offer_cycle > slowest_answer)
+                slowest_answer = cycle - request.offer_cycle;
+              stale_answers++;
+            end else if (cycle - request.offer_cycle > slowest_other) begin
+              slowest_other = cycle - request.offer_cycle;
+            end
             read_queue[$urandom_range(0, NPORTS-1)].push_back(entry);
             completions++;
           end
@@ -536,6 +552,10 @@ module qps_tb_tlp_gen_env
     passed = 0;
     failed = 0;
     completions = 0;
+    stale_answers = 0;
+    slowest_answer = 0;
+    slowest_other = 0;
+    for (int unsigned p = 0; p < NPORTS; p++) stale_burst[p] = 1'b0;
     message_count = 0;
     for (int unsigned i = 0; i < 8; i++) kind_seen[i] = 0;
     rst_n = 1'b0;
@@ -709,6 +729,7 @@ module qps_tb_tlp_gen_env
               request.asker = p;
               request.hdr = random_request(1'b0, p == 0);
               request.status = QPS_CPL_UR;
+              request.offer_cycle = cycle;
               request.bridge = ref_completer_port(request);
               requests[p][slot] = request;
               req.valid = 1'b1;
@@ -720,8 +741,11 @@ module qps_tb_tlp_gen_env
             end
           end
 
-          // Requests toward a closed egress port q
-          if (!egress_req[p].valid && $urandom_range(0, 7) == 0) begin
+          // Requests toward a closed egress port, or stale ones drained at one per cycle after
+          // the port has opened again. Either way the generator sees only the recorded status.
+          if ($urandom_range(0, 299) == 0) stale_burst[p] = !stale_burst[p];
+          if ((!egress_req[p].valid || egress_ready[p]) &&
+              (stale_burst[p] || $urandom_range(0, 7) == 0)) begin
             int unsigned source = $urandom_range(0, NPORTS - 1);
             int slot;
             if (source == p) source = (p + 1) % NPORTS;
@@ -736,6 +760,7 @@ module qps_tb_tlp_gen_env
               request.bridge = p;
               request.hdr = random_request(1'b0, 1'b0);
               request.status = ($urandom_range(0, 1) != 0) ? QPS_CPL_CA : QPS_CPL_UR;
+              request.offer_cycle = cycle;
               requests[source][slot] = request;
               req.valid = 1'b1;
               req.src = QPS_PORT_W'(source);
@@ -762,6 +787,7 @@ module qps_tb_tlp_gen_env
             request.with_data = request.status == QPS_CPL_SC && !byte_of(request.hdr, 0) [6];
             request.data = $urandom;
             request.passes_posted = byte_of(request.hdr, 0) [6];
+            request.offer_cycle = cycle;
             requests[0][slot] = request;
             req.valid = 1'b1;
             req.src = '0;
@@ -792,6 +818,10 @@ module qps_tb_tlp_gen_env
     for (int unsigned i = 0; i < 8; i++)
       check(kind_seen[i] > 0, $sformatf("request group %0d never answered", i));
     $display("[%s] %0d completions and %0d messages checked", NAME, completions, message_count);
+    $display("[%s] %0d answers to requests of a closed port, the slowest enqueued after %0d cycles",
+             NAME, stale_answers, slowest_answer);
+    $display("[%s] slowest UR or configuration completion enqueued after %0d cycles", NAME,
+             slowest_other);
     done = 1'b1;
   endtask
 
