@@ -177,6 +177,18 @@ module qps_tb_cover #(
   overflow_upstream:
   cover property (@(posedge clk) fired[COVER_OVERFLOW_UPSTREAM]);
 
+  // Stale TLPs and the reopen
+  stale_answer_ur:
+  cover property (@(posedge clk) fired[COVER_STALE_ANSWER_UR]);
+  stale_answer_ca:
+  cover property (@(posedge clk) fired[COVER_STALE_ANSWER_CA]);
+  queue_window_either:
+  cover property (@(posedge clk) fired[COVER_QUEUE_WINDOW_EITHER]);
+  reopen_bound_checked:
+  cover property (@(posedge clk) fired[COVER_REOPEN_BOUND_CHECKED]);
+  intx_of_lost_link:
+  cover property (@(posedge clk) fired[COVER_INTX_OF_LOST_LINK]);
+
   // Port signals
   tx_nullified_upstream:
   cover property (@(posedge clk) up_tx_valid && up_tx_ready && up_tx_eop && up_tx_nullify);

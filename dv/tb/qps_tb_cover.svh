@@ -57,6 +57,11 @@ typedef enum int {
   COVER_MALFORMED_4KB_CROSSING,
   COVER_POISONED_FORWARDED,
   COVER_OVERFLOW_UPSTREAM,
+  COVER_STALE_ANSWER_UR,
+  COVER_STALE_ANSWER_CA,
+  COVER_QUEUE_WINDOW_EITHER,
+  COVER_REOPEN_BOUND_CHECKED,
+  COVER_INTX_OF_LOST_LINK,
   NUM_COVERS
 } cover_e;
 
@@ -136,6 +141,12 @@ class qps_cover;
   static function void closed_outcome(qps_model model, int source, int target, qps_tlp tlp);
     if (tlp == null || source == 0 || target == 0) return;
     if (tlp.is_cpl() && model.contained[target]) hit(COVER_PEER_CPL_TO_CONTAINED);
+  endfunction
+
+  // Request toward a closed port that can be stale, by the status it would be answered with
+  static function void stale_answer(bit [2:0] status);
+    if (status == CPL_CA) hit(COVER_STALE_ANSWER_CA);
+    else hit(COVER_STALE_ANSWER_UR);
   endfunction
 
   // Configuration write taking effect

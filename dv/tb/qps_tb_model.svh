@@ -84,13 +84,21 @@ typedef struct {
   longint written_by;
 } recent_record_t;
 
-// TLP routed toward a downstream port while the port was closed
-class qps_closed_route;
+// TLP toward a downstream port whose queue window is not over yet
+class qps_queue_watch;
   qps_expect item;
   qps_tlp out;
+  int source;
   int port;
-  longint start;
+  longint from;
+  longint to;
 endclass
+
+// Open or close of a downstream port, in the cycle it takes effect
+typedef struct {
+  longint cycle;
+  bit open;
+} port_change_t;
 
 // Result of routing one TLP
 typedef enum int {
@@ -196,13 +204,37 @@ class qps_model extends qps_commit_hook;
   int extra_records[NUM_PORTS][NUM_REASONS];
   int extra_full_drops[NUM_PORTS];
 
-  // Reopen at link-up. A TLP is routed from its header some cycles after its sop, and the port
-  // opens only after what was queued toward it while closed has gone, so near a link-up either
-  // outcome is accepted.
-  localparam int ROUTE_LATENCY = 32;
-  longint fc_valid_rise[NUM_PORTS];
-  longint reopen_until[NUM_PORTS];
-  qps_closed_route closed_routes[$];
+  // A token is queued 5 to 32 cycles after its sop. The port state is taken over that window,
+  // widened by one cycle each side because the model sees a port change one cycle apart from
+  // the switch.
+  localparam int QUEUE_EARLIEST = 5;
+  localparam int QUEUE_LATEST = 32;
+  localparam int QUEUE_MARGIN = 1;
+  port_change_t port_changes[NUM_PORTS][$];
+  bit recorded_open[NUM_PORTS];
+  qps_queue_watch queue_watch[$];
+
+  // Answer status of a stale request: CA while contained with CPL_CA set. A release write in
+  // flight may already have taken effect, so from its header on UR is possible too.
+  longint ca_until[NUM_PORTS];
+  longint release_header[NUM_PORTS];
+
+  // Reopen bound: the cycles of the events it counts from, for the current close of each port
+  localparam int REOPEN_BOUND = 16;
+  localparam int REOPEN_MARGIN = 3;
+  longint bound_low_seen[NUM_PORTS];
+  longint bound_ready[NUM_PORTS];
+  bit bound_void[NUM_PORTS];
+  bit bound_shut[NUM_PORTS];
+  bit bound_reported[NUM_PORTS];
+  longint bound_release[NUM_PORTS];
+  localparam longint REOPEN_BEFORE_RELEASE = -2;
+  int reopens_before_release;
+  int reopens_checked;
+  int reopens_early;
+  longint reopen_worst;
+  int reopen_count[NUM_PORTS];
+  longint last_reopen_delay[NUM_PORTS];
 
   // Set by a test that knows a stall trigger only within its window while another trigger of
   // the port falls in it, and that checks TRIGGER and the STALL error kind itself
@@ -212,6 +244,7 @@ class qps_model extends qps_commit_hook;
     this.env = env;
     this.sb  = env.sb;
     for (int p = 0; p < NUM_PORTS; p++) regs[p] = new(p);
+    reopen_worst = -1;
     reset();
   endfunction
 
@@ -389,9 +422,15 @@ class qps_model extends qps_commit_hook;
     foreach (log_inexact[p]) log_inexact[p] = 1'b0;
     record_due = -1;
     recent_records.delete();
-    closed_routes.delete();
-    fc_valid_rise = '{default: -1};
-    reopen_until = '{default: -1};
+    queue_watch.delete();
+    foreach (port_changes[p]) port_changes[p].delete();
+    recorded_open = '{default: 1'b0};
+    ca_until = '{default: -1};
+    release_header = '{default: -1};
+    bound_low_seen = '{default: -1};
+    bound_ready = '{default: -1};
+    bound_void = '{default: 1'b1};
+    bound_reported = '{default: 1'b0};
     lost_records = '{default: '{default: 0}};
     lost_full_drops = '{default: 0};
     extra_records = '{default: '{default: 0}};
@@ -412,6 +451,9 @@ class qps_model extends qps_commit_hook;
     intx_queue.delete();
     writes.delete();
     forget_open_outcomes();
+    bound_void = '{default: 1'b1};
+    ca_until = '{default: -1};
+    release_header = '{default: -1};
   endfunction
 
   function void forget_open_outcomes();
@@ -432,18 +474,57 @@ class qps_model extends qps_commit_hook;
     return status;
   endfunction
 
+  // Bridge registers a pending write to an interrupt enable can change
+  function bit interrupt_write_pending();
+    foreach (writes[seq])
+    if (writes[seq].bridge != 0 &&
+        writes[seq].offset inside {REG_COMMAND, REG_MSI_CONTROL, REG_SLOT_CONTROL, REG_CTN_CTL})
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Wires and MSI writes under the registers in place, for the given event status
+  function void interrupt_view(bit [1:0] status[NUM_PORTS], output bit [3:0] wires,
+                               output bit [NUM_PORTS-1:0] msi, output bit [NUM_PORTS-1:0] pending);
+    wires = 4'h0;
+    msi = '0;
+    pending = '0;
+    for (int k = 1; k < NUM_PORTS; k++) begin
+      bit [1:0] enabled;
+      bit [1:0] unused = bridge_events(k, enabled);
+      bit [1:0] rising = status[k] & ~event_status[k];
+      bit msi_on = regs[k].get(REG_MSI_CONTROL, 16, 1);
+      bit active = |(status[k] & enabled);
+      pending[k] = active && !msi_on;
+      if (active && !msi_on && !regs[k].get(REG_COMMAND, 10, 1)) wires[(k-1)%4] = 1'b1;
+      if (msi_on && |(rising & enabled) && bus_master(k) && bus_master(0)) msi[k] = 1'b1;
+      if (port_open(k)) for (int i = 0; i < 4; i++) if (port_wires[k][i]) wires[(i+k-1)%4] = 1'b1;
+    end
+  endfunction
+
   // Recompute INTx wires and MSI events, expecting the messages they cause.
   // Writes still waiting for their completion are applied here, because a write
-  // may take effect, and change an interrupt, before its completion is sent.
-  function void update_interrupts();
-    bit [3:0] wires = 4'h0;
-    bit interrupt_status[NUM_PORTS];
+  // may take effect, and change an interrupt, before its completion is sent. A bridge event
+  // (a link change or a containment) in that time may still see the enables before those
+  // writes, so its messages under the old enables are accepted too.
+  function void update_interrupts(bit bridge_event = 1'b0);
+    bit [3:0] wires;
+    bit [3:0] old_wires;
+    bit [NUM_PORTS-1:0] msi;
+    bit [NUM_PORTS-1:0] old_msi = '0;
+    bit [NUM_PORTS-1:0] interrupt_status;
+    bit [NUM_PORTS-1:0] unused;
+    bit [1:0] status[NUM_PORTS];
+    bit either = bridge_event && interrupt_write_pending();
     qps_bridge_regs saved[NUM_PORTS];
+    qps_bridge_regs applied[NUM_PORTS];
     int saved_bus[NUM_PORTS];
     foreach (regs[p]) begin
       saved[p] = regs[p];
       saved_bus[p] = captured_bus[p];
     end
+
+    // Old enables first, with the event status the writes leave
     if (writes.size() > 0) begin
       foreach (regs[p]) regs[p] = saved[p].copy();
       foreach (writes[seq]) begin
@@ -453,22 +534,27 @@ class qps_model extends qps_commit_hook;
     end
     for (int k = 1; k < NUM_PORTS; k++) begin
       bit [1:0] enabled;
-      bit [1:0] status = bridge_events(k, enabled);
-      bit [1:0] rising = status & ~event_status[k];
-      bit msi_on = regs[k].get(REG_MSI_CONTROL, 16, 1);
-      bit active = |(status & enabled);
-      event_status[k] = status;
-      interrupt_status[k] = active && !msi_on;
-      if (active && !msi_on && !regs[k].get(REG_COMMAND, 10, 1)) wires[(k-1)%4] = 1'b1;
-      if (msi_on && |(rising & enabled) && bus_master(k) && bus_master(0)) expect_msi(k);
-      if (port_open(k)) for (int i = 0; i < 4; i++) if (port_wires[k][i]) wires[(i+k-1)%4] = 1'b1;
+      status[k] = bridge_events(k, enabled);
     end
-    for (int w = 0; w < 4; w++)
-    if (wires[w] != upstream_wires[w]) begin
-      qps_tlp message = new_message(
-          MSG_LOCAL, 8'(wires[w] ? MSG_ASSERT_INTA + w : MSG_DEASSERT_INTA + w), bridge_id(0)
-      );
-      expect_originated(0, message);
+    applied = regs;
+    old_wires = upstream_wires;
+    if (either) begin
+      regs = saved;
+      interrupt_view(status, old_wires, old_msi, unused);
+      for (int k = 1; k < NUM_PORTS; k++) if (old_msi[k]) expect_msi(k, 1'b1);
+      regs = applied;
+    end
+
+    // New enables
+    interrupt_view(status, wires, msi, interrupt_status);
+    for (int k = 1; k < NUM_PORTS; k++) if (msi[k]) expect_msi(k, either && !old_msi[k]);
+    for (int k = 1; k < NUM_PORTS; k++) event_status[k] = status[k];
+    for (int w = 0; w < 4; w++) begin
+      if (wires[w] != upstream_wires[w]) expect_intx(w, wires[w], 1'b0);
+      else if (either && old_wires[w] != upstream_wires[w]) begin
+        expect_intx(w, old_wires[w], 1'b1);
+        expect_intx(w, wires[w], 1'b1);
+      end
     end
     upstream_wires = wires;
 
@@ -480,12 +566,19 @@ class qps_model extends qps_commit_hook;
     end
   endfunction
 
-  function void expect_msi(int port);
+  function void expect_intx(int line, bit level, bit optional);
+    qps_tlp message = new_message(
+        MSG_LOCAL, 8'(level ? MSG_ASSERT_INTA + line : MSG_DEASSERT_INTA + line), bridge_id(0)
+    );
+    expect_originated(0, message, optional);
+  endfunction
+
+  function void expect_msi(int port, bit optional = 1'b0);
     bit [63:0] address = {regs[port].read(REG_MSI_UPPER), regs[port].read(REG_MSI_ADDRESS)};
     bit [15:0] data = regs[port].get(REG_MSI_DATA, 0, 16);
     qps_tlp write = new_mem_write(address, 4, bridge_id(port));
     write.payload = '{data[7:0], data[15:8], 8'h00, 8'h00};
-    expect_originated(0, write);
+    expect_originated(0, write, optional);
   endfunction
 
   // Register fields
@@ -634,11 +727,12 @@ class qps_model extends qps_commit_hook;
   endfunction
 
   // A TLP the switch sends on its own
-  function void expect_originated(int port, qps_tlp tlp);
+  function void expect_originated(int port, qps_tlp tlp, bit optional = 1'b0);
     qps_expect item = new(SOURCE_SWITCH, null);
     item.set_order(tlp);
     if (port_closed_for(port)) item.add(drop_at(port, REASON_PORT_CLOSED, tlp));
     else item.add(answer_at(port, tlp));
+    if (optional) item.add(nothing());
     sb.expect_item(item);
   endfunction
 
@@ -920,6 +1014,20 @@ class qps_model extends qps_commit_hook;
     return 1'b0;
   endfunction
 
+  // Forget the INTx messages a port received before a link-down or containment cleared its wires
+  function void clear_port_wires(int port);
+    int i = 0;
+    port_wires[port] = 4'h0;
+    while (i < intx_queue.size()) begin
+      if (intx_queue[i].port == port) begin
+        qps_cover::hit(COVER_INTX_OF_LOST_LINK);
+        qps_report::debug($sformatf("model: port %0d INTx message %02h of the lost link ignored",
+                                    port, intx_queue[i].code));
+        intx_queue.delete(i);
+      end else i++;
+    end
+  endfunction
+
   // Apply INTx messages at the head of their path; a closed port's messages are consumed
   function void step_intx();
     int i = 0;
@@ -1026,13 +1134,7 @@ class qps_model extends qps_commit_hook;
       case (result.kind)
         ROUTE_FORWARD: begin
           set_ido(item, port, result.out);
-          if (port_closed_for(result.port)) begin
-            add_closed_outcome(item, port, result.port, tlp);
-            note_closed_route(item, result.port, result.out);
-          end else begin
-            item.add(forward_to(result.port, result.out));
-            reopen_outcome(item, port, result.port, tlp);
-          end
+          toward_port(item, port, result.port, result.out, tlp);
         end
         ROUTE_UR, ROUTE_CA: begin
           bit [2:0] status = (result.kind == ROUTE_UR) ? CPL_UR : CPL_CA;
@@ -1157,65 +1259,139 @@ class qps_model extends qps_commit_hook;
     end
   endfunction
 
-  // Remember a TLP routed toward a closed port, which its link-up may still let through
-  function void note_closed_route(qps_expect item, int target, qps_tlp out);
-    qps_closed_route route;
-    if (target == 0 || item.rx == null) return;
-    while (closed_routes.size() > 0 &&
-           closed_routes[0].start + ROUTE_LATENCY + 64 < qps_report::cycle)
-      void'(closed_routes.pop_front());
-    route = new();
-    route.item = item;
-    route.out = out;
-    route.port = target;
-    route.start = item.rx.start_cycle;
-    closed_routes.push_back(route);
+  // Port history, kept for the length of a queue window
+  function void note_port(int port, bit open, longint cycle);
+    port_change_t change;
+    if (port == 0 || recorded_open[port] == open) return;
+    recorded_open[port] = open;
+    change.cycle = cycle;
+    change.open = open;
+    port_changes[port].push_back(change);
+    while (port_changes[port].size() > 1 &&
+           port_changes[port][1].cycle + 2 * QUEUE_LATEST < qps_report::cycle)
+      void'(port_changes[port].pop_front());
   endfunction
 
-  // Give the drop alternatives of a TLP toward a reopening port the window of their record
-  function void window_drops(qps_expect item, int target, int first_alt, longint earliest,
-                             longint latest);
-    for (int a = first_alt; a < item.alts.size(); a++)
-    if (item.alts[a].kind == OUT_DROP && item.alts[a].port == target) begin
-      item.alts[a].earliest = earliest;
-      item.alts[a].latest = latest;
+  // The port was in the given state in some cycle of the window. From now on the state is the
+  // present one, and later changes reach the watched TLPs as they happen.
+  function bit state_in_window(int port, longint from, longint to, bit open);
+    bit state = recorded_open[port];
+    longint start = from;
+    if (port_changes[port].size() > 0) state = !port_changes[port][0].open;
+    foreach (port_changes[port][i]) begin
+      if (port_changes[port][i].cycle > to) break;
+      if (port_changes[port][i].cycle > start && state == open) return 1'b1;
+      state = port_changes[port][i].open;
+      if (port_changes[port][i].cycle > start) start = port_changes[port][i].cycle;
+    end
+    return state == open;
+  endfunction
+
+  // Status a stale request gets, as the port could have given it in the window
+  function void stale_status(int port, longint from, longint to, output bit ca, output bit ur);
+    bit ca_now = contained[port] && regs[port].get(REG_CTN_CTL, 9, 1);
+    ca = ca_now || (ca_until[port] >= from);
+    ur = !ca_now || (release_header[port] >= 0 && release_header[port] <= to);
+  endfunction
+
+  // Stale outcome: dropped as PORT_CLOSED, or answered with the status recorded when queued
+  function void add_stale_outcome(qps_expect item, int source, int target, qps_tlp tlp,
+                                  longint from, longint to);
+    bit ca;
+    bit ur;
+    if (item.ingress == null || tlp.tlp_class() != CLASS_NP) begin
+      item.add(drop_at(target, REASON_PORT_CLOSED, tlp));
+      item.alts[item.alts.size()-1].stale = 1'b1;
+      return;
+    end
+    stale_status(target, from, to, ca, ur);
+    if (ca) add_stale_answer(item, source, target, tlp, CPL_CA);
+    if (ur) add_stale_answer(item, source, target, tlp, CPL_UR);
+  endfunction
+
+  function void add_stale_answer(qps_expect item, int source, int target, qps_tlp tlp,
+                                 bit [2:0] status);
+    qps_tlp cpl = answer_for(tlp, status, bridge_id(target));
+    if (tlp.ftype == TYPE_MEM_LOCKED) cpl.ftype = TYPE_CPL_LOCKED;
+    add_answer(item, source, cpl);
+    item.alts[item.alts.size()-1].stale = 1'b1;
+    if (status == CPL_CA) item.alts[item.alts.size()-1].abort_bridge = target;
+    qps_cover::stale_answer(status);
+  endfunction
+
+  // A TLP toward a port is fresh or stale by the port state while its token is queued
+  function void toward_port(qps_expect item, int source, int target, qps_tlp out, qps_tlp tlp);
+    qps_queue_watch watch;
+    bit fresh;
+    bit stale;
+    if (target == 0 || item.rx == null) begin
+      if (port_closed_for(target)) add_closed_outcome(item, source, target, tlp);
+      else item.add(forward_to(target, out));
+      return;
+    end
+    watch = new();
+    watch.item = item;
+    watch.out = out;
+    watch.source = source;
+    watch.port = target;
+    watch.from = item.rx.start_cycle + QUEUE_EARLIEST - QUEUE_MARGIN;
+    watch.to = item.rx.start_cycle + QUEUE_LATEST + QUEUE_MARGIN;
+    fresh = state_in_window(target, watch.from, watch.to, 1'b1);
+    stale = state_in_window(target, watch.from, watch.to, 1'b0);
+    if (fresh) item.add(forward_to(target, out));
+    if (stale) add_stale_outcome(item, source, target, tlp, watch.from, watch.to);
+    if (fresh && stale) qps_cover::hit(COVER_QUEUE_WINDOW_EITHER);
+    if (stale) qps_cover::closed_outcome(this, source, target, tlp);
+    if (watch.to >= qps_report::cycle) queue_watch.push_back(watch);
+    qps_report::debug($sformatf("model: port %0d %s%s%s for %s", target, fresh ? "fresh" : "",
+                                (fresh && stale) ? " or " : "", stale ? "stale" : "", tlp.sprint()));
+  endfunction
+
+  function void forget_watches();
+    while (queue_watch.size() > 0 && queue_watch[0].to < qps_report::cycle - 2 * QUEUE_LATEST)
+      void'(queue_watch.pop_front());
+  endfunction
+
+  // A port that opens inside a window makes that TLP possibly fresh. Whatever the old link
+  // still had toward the port can no longer reach the new one.
+  function void port_opens(int port);
+    note_port(port, 1'b1, qps_report::cycle);
+    foreach (sb.pending[i])
+    foreach (sb.pending[i].alts[a])
+    if (sb.pending[i].alts[a].kind == OUT_FORWARD && sb.pending[i].alts[a].port == port)
+      sb.pending[i].alts[a].retired = 1'b1;
+    forget_watches();
+    foreach (queue_watch[i]) begin
+      qps_queue_watch watch = queue_watch[i];
+      if (watch.port != port || watch.to < qps_report::cycle || watch.item.met ||
+          watch.item.resolved)
+        continue;
+      watch.item.add(forward_to(port, watch.out));
+      qps_cover::hit(COVER_QUEUE_WINDOW_EITHER);
+      qps_report::debug($sformatf("model: port %0d opens in the queue window of %s", port,
+                                  watch.out.sprint()));
     end
   endfunction
 
-  // A TLP whose sop came before the port can have opened may still meet it closed
-  function void reopen_outcome(qps_expect item, int source, int target, qps_tlp tlp);
-    int first_alt = item.alts.size();
-    if (target == 0 || item.rx == null || item.rx.start_cycle > reopen_until[target]) return;
-    add_closed_outcome(item, source, target, tlp);
-    window_drops(item, target, first_alt, item.rx.start_cycle, reopen_until[target] + 264);
-    reopen_until[target] += 2;
-    qps_report::debug($sformatf("model: port %0d may still be closed for %s", target, tlp.sprint()));
-  endfunction
-
-  // At link-up, the port opens once what was routed toward it while closed has gone. A TLP
-  // routed then, or later than the model saw it, may be forwarded on the new link.
-  function void reopen_window(int port);
-    int backlog = 0;
-    longint since = qps_report::cycle - 64;
-    qps_closed_route kept[$];
-    if (fc_valid_rise[port] > since) since = fc_valid_rise[port];
-    foreach (closed_routes[i])
-    if (closed_routes[i].port == port && closed_routes[i].start + ROUTE_LATENCY >= since) backlog++;
-    reopen_until[port] = qps_report::cycle + 4 + 2 * backlog;
-    foreach (closed_routes[i]) begin
-      qps_closed_route route = closed_routes[i];
-      if (route.port != port) begin
-        kept.push_back(route);
+  // A release write in flight makes UR possible for stale requests whose window is still open
+  function void release_starts(int port);
+    release_header[port] = qps_report::cycle;
+    forget_watches();
+    foreach (queue_watch[i]) begin
+      qps_queue_watch watch = queue_watch[i];
+      bit has_ca = 1'b0;
+      bit has_ur = 1'b0;
+      if (watch.port != port || watch.to < qps_report::cycle || watch.item.met ||
+          watch.item.resolved || watch.item.ingress == null)
         continue;
+      foreach (watch.item.alts[a])
+      if (watch.item.alts[a].stale && watch.item.alts[a].kind == OUT_ANSWER) begin
+        if (watch.item.alts[a].tlp.status == CPL_CA) has_ca = 1'b1;
+        if (watch.item.alts[a].tlp.status == CPL_UR) has_ur = 1'b1;
       end
-      if (route.start + ROUTE_LATENCY < qps_report::cycle || route.item.met || route.item.resolved)
-        continue;
-      window_drops(route.item, port, 0, route.start, reopen_until[port] + 264);
-      route.item.add(forward_to(port, route.out));
-      qps_report::debug($sformatf("model: port %0d may forward %s on its new link", port,
-                                  route.out.sprint()));
+      if (has_ca && !has_ur)
+        add_stale_answer(watch.item, watch.source, port, watch.item.ingress, CPL_UR);
     end
-    closed_routes = kept;
   endfunction
 
   // Predict the outcome of one received TLP
@@ -1318,13 +1494,7 @@ class qps_model extends qps_commit_hook;
       default: begin
         item.barrier_free = 1'b0;
         set_ido(item, port, result.out);
-        if (port_closed_for(result.port)) begin
-          add_closed_outcome(item, port, result.port, tlp);
-          note_closed_route(item, result.port, result.out);
-        end else begin
-          item.add(forward_to(result.port, result.out));
-          reopen_outcome(item, port, result.port, tlp);
-        end
+        toward_port(item, port, result.port, result.out, tlp);
       end
     endcase
     finish(item, tlp, port);
@@ -1372,7 +1542,10 @@ class qps_model extends qps_commit_hook;
       write.bus = tlp.dest_id[15:8];
       write.header_cycle = (item.rx != null) ? item.rx.start_cycle : qps_report::cycle;
       writes[item.seq] = write;
-      if (offset == REG_CTN_STS && write.be[0] && write.data[0]) releasing[bridge] = 1'b1;
+      if (offset == REG_CTN_STS && write.be[0] && write.data[0] && contained[bridge]) begin
+        releasing[bridge] = 1'b1;
+        release_starts(bridge);
+      end
       update_interrupts();
       cpl = new_completion(tlp, completer, CPL_SC, 4, 7'h0, 0);
       item.set_order(cpl);
@@ -1511,15 +1684,27 @@ class qps_model extends qps_commit_hook;
     close_reported[port] = 1'b0;
     trigger_cycle[port] = cycle;
     regs[port].set(REG_CTN_STS, 0, 1, 1);
-    port_wires[port] = 4'h0;
+    release_header[port] = -1;
+    clear_port_wires(port);
+    if (regs[port].get(REG_CTN_CTL, 9, 1)) ca_until[port] = -1;
+    note_port(port, 1'b0, (which inside {TRIGGER_SURPRISE, TRIGGER_STALL}) ? cycle : cycle + 6);
     qps_report::info($sformatf("model: port %0d contained by trigger %0d at %0d", port, which, cycle
                      ));
     port_closes(port);
-    update_interrupts();
+    update_interrupts(1'b1);
   endfunction
 
   // Pending TLPs toward a closing port may still leave or are taken back
   function void port_closes(int port);
+    note_port(port, 1'b0, qps_report::cycle);
+    if (closed_since[port] < 0) begin
+      bound_low_seen[port] = -1;
+      bound_ready[port] = -1;
+      bound_void[port] = 1'b0;
+      bound_shut[port] = 1'b0;
+      bound_release[port] = -1;
+      bound_reported[port] = 1'b0;
+    end
     close_cycle[port] = qps_report::cycle;
     // A test that knows a stall trigger only by its latest cycle reports it ahead of time
     if (closed_since[port] < 0)
@@ -1531,7 +1716,8 @@ class qps_model extends qps_commit_hook;
       int count = item.alts.size();
       for (int a = 0; a < count; a++) begin
         qps_outcome alt = item.alts[a];
-        if (alt.port != port || !(alt.kind inside {OUT_FORWARD, OUT_ANSWER})) continue;
+        if (alt.port != port || !(alt.kind inside {OUT_FORWARD, OUT_ANSWER}) || alt.retired)
+          continue;
         if (alt.kind == OUT_ANSWER) item.add(drop_at(port, REASON_PORT_CLOSED, alt.tlp));
         else if (item.ingress != null && item.ingress.is_msg() &&
                  item.ingress.msg_routing() == MSG_BCAST)
@@ -1604,6 +1790,8 @@ class qps_model extends qps_commit_hook;
     end
 
     if (release_port) begin
+      bound_release[bridge] = qps_report::cycle;
+      if (regs[bridge].get(REG_CTN_CTL, 9, 1)) ca_until[bridge] = qps_report::cycle;
       contained[bridge] = 1'b0;
       trigger_cycle[bridge] = -1;
       regs[bridge].set(REG_CTN_STS, 1, 5, 0);
@@ -1625,6 +1813,7 @@ class qps_model extends qps_commit_hook;
     if (up) begin
       // The release write can reopen the port before its completion leaves
       if (contained[port] && releasing[port]) begin
+        if (regs[port].get(REG_CTN_CTL, 9, 1)) ca_until[port] = qps_report::cycle;
         contained[port] = 1'b0;
         trigger_cycle[port] = -1;
         regs[port].set(REG_CTN_STS, 0, 6, 0);
@@ -1632,13 +1821,14 @@ class qps_model extends qps_commit_hook;
       end
       link_up[port] = 1'b1;
       steady[port]  = 1'b1;
-      reopen_window(port);
+      if (port_open(port)) port_opens(port);
       regs[port].set(REG_CTN_STS, 8, 1, 0);
-      update_interrupts();
+      update_interrupts(1'b1);
       return;
     end
     link_up[port] = 1'b0;
-    port_wires[port] = 4'h0;
+    clear_port_wires(port);
+    note_port(port, 1'b0, qps_report::cycle);
     if (env.dll[port].vif.cb.link_disable === 1'b1 || env.dll[port].vif.cb.hot_reset === 1'b1 ||
         env.dll[port].vif.cb.fc_valid !== 1'b1)
       steady[port] = 1'b0;
@@ -1648,7 +1838,7 @@ class qps_model extends qps_commit_hook;
     end
     steady[port] = 1'b0;
     port_closes(port);
-    update_interrupts();
+    update_interrupts(1'b1);
   endfunction
 
   // Upstream link-down resets the switch and discards what it holds
@@ -1722,9 +1912,13 @@ class qps_model extends qps_commit_hook;
         regs[p].set(REG_LINK_CONTROL, 29, 1, env.dll[p].link_up);
         regs[p].set(REG_SLOT_CONTROL, 22, 1, env.dll[p].link_up);
         regs[p].set(REG_CTN_STS, 8, 1, !(env.dll[p].link_up && valid_now && !contained[p]));
+        check_reopen(p, valid_now, disable_now, reset_now);
       end
-      if (valid_now && !fc_valid[p]) fc_valid_rise[p] = qps_report::cycle;
       fc_valid[p] = valid_now;
+      if (p != 0 && port_open(p) != recorded_open[p]) begin
+        if (port_open(p)) port_opens(p);
+        else note_port(p, 1'b0, qps_report::cycle);
+      end
       if (p != 0 && port_open(p)) closed_since[p] = -1;
       regs[p].set(REG_LINK_CONTROL, 16, 4, vif.link_speed);
       regs[p].set(REG_LINK_CONTROL, 20, 6, vif.link_width);
@@ -1732,16 +1926,109 @@ class qps_model extends qps_commit_hook;
     settle_closed_drops();
   endfunction
 
+  // A configuration write in flight that can keep the link of a port off
+  function bit link_write_pending(int port);
+    foreach (writes[seq])
+    if ((writes[seq].bridge == port && writes[seq].offset inside {REG_LINK_CONTROL, REG_BRIDGE_CONTROL}) ||
+        (writes[seq].bridge == 0 && writes[seq].offset == REG_BRIDGE_CONTROL))
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A TLP received on the port, or a fresh one toward it, can still show an outcome. One that
+  // may have been dropped without a visible trace holds the model until the end of the test,
+  // which only delays the start of the bound.
+  function bit port_holding(int port);
+    foreach (sb.pending[i]) begin
+      qps_expect item = sb.pending[i];
+      if (item.can_forward(port)) return 1'b1;
+      if (item.source != port) continue;
+      foreach (item.alts[a])
+      if (item.alts[a].kind inside {OUT_FORWARD, OUT_ANSWER} && !item.alts[a].retired) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Reopen bound. The model sees the release when its completion leaves and an outcome when it
+  // shows at a port, both no earlier than the switch, so the bound is counted from a cycle at or
+  // after the one the specification names. A reopen before the completion of the release write
+  // has left is within the bound, because the write takes effect before that.
+  function void check_reopen(int port, bit valid_now, bit disable_now, bit reset_now);
+    bit held_off;
+    longint start;
+    if (closed_since[port] < 0 || bound_void[port]) return;
+
+    // A hot reset or Secondary Bus Reset restarts the link by other rules
+    if (reset_now || !link_up[0]) begin
+      bound_void[port] = 1'b1;
+      return;
+    end
+    if (!valid_now || disable_now) bound_shut[port] = 1'b1;
+    if (!env.dll[port].link_up && env.dll[port].vif.fc_limit_valid !== 1'b1 &&
+        bound_low_seen[port] < 0)
+      bound_low_seen[port] = qps_report::cycle;
+    start = (bound_ready[port] > bound_release[port]) ? bound_ready[port] : bound_release[port];
+
+    // Count the reopen
+    if (bound_shut[port] && valid_now && !disable_now) begin
+      reopen_count[port]++;
+      if (contained[port]) begin
+        last_reopen_delay[port] = REOPEN_BEFORE_RELEASE;
+        reopens_before_release++;
+      end else if (bound_ready[port] >= 0) begin
+        longint delay = qps_report::cycle - start;
+        last_reopen_delay[port] = delay;
+        reopens_checked++;
+        if (delay > reopen_worst) reopen_worst = delay;
+        qps_cover::hit(COVER_REOPEN_BOUND_CHECKED);
+        qps_report::debug($sformatf("model: port %0d reopened %0d cycles after the last event",
+                                    port, delay));
+      end else begin
+        last_reopen_delay[port] = -1;
+        reopens_early++;
+      end
+      bound_void[port] = 1'b1;
+      return;
+    end
+
+    // Start the bound once every event other than the release has happened
+    held_off = regs[port].get(REG_LINK_CONTROL, 4, 1) ||
+        regs[port].get(REG_BRIDGE_CONTROL, 22, 1) || regs[0].get(REG_BRIDGE_CONTROL, 22, 1) ||
+        link_write_pending(port);
+    if (bound_low_seen[port] < 0 || held_off || port_holding(port)) begin
+      bound_ready[port] = -1;
+      return;
+    end
+    if (bound_ready[port] < 0) bound_ready[port] = qps_report::cycle;
+    if (contained[port]) return;
+    start = (bound_ready[port] > bound_release[port]) ? bound_ready[port] : bound_release[port];
+    if (qps_report::cycle > start + REOPEN_BOUND + REOPEN_MARGIN && !bound_reported[port]) begin
+      bound_reported[port] = 1'b1;
+      qps_report::error($sformatf(
+                        "port %0d: link_disable %0d fc_valid %0d %0d cycles after the last event the reopen waits for",
+                        port, disable_now, valid_now, qps_report::cycle - start));
+    end
+  endfunction
+
+  // Reopen bound figures of the run
+  function void report_reopens(string name);
+    $display("MEASURED %s: reopen bound checked on %0d reopens, latest %0d cycles after the last event (target at most %0d), %0d before the release write's completion left, %0d before the model saw every other event",
+             name, reopens_checked, reopen_worst, REOPEN_BOUND, reopens_before_release, reopens_early);
+  endfunction
+
   // Alternative of a TLP that can only be dropped as PORT_CLOSED now, or -1. A delivery at a
   // closed port is impossible from 16 cycles after the close, so 24 cycles are allowed.
   function int doomed_drop(qps_expect item);
     int drop = -1;
-    if (item.rx != null && qps_report::cycle <= item.rx.start_cycle + ROUTE_LATENCY) return -1;
+    if (item.rx != null && qps_report::cycle <= item.rx.start_cycle + QUEUE_LATEST + QUEUE_MARGIN)
+      return -1;
     foreach (item.alts[a]) begin
       qps_outcome alt = item.alts[a];
+      if (alt.retired) continue;
       if (alt.kind == OUT_NONE) return -1;
       if (alt.kind == OUT_DROP) begin
-        if (alt.reason != REASON_PORT_CLOSED || alt.port == 0 || closed_since[alt.port] < 0)
+        if (alt.reason != REASON_PORT_CLOSED || alt.port == 0 ||
+            (closed_since[alt.port] < 0 && !alt.stale))
           return -1;
         if (drop < 0) drop = a;
         continue;
@@ -1779,6 +2066,7 @@ class qps_model extends qps_commit_hook;
   // Read the log counters of every bridge; the model predicts the values
   task check_records(qps_test test);
     bit [31:0] value;
+    report_reopens(test.name);
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int reason = 0; reason < NUM_REASONS; reason++)
       test.read_bridge(p, REG_REASON_COUNT0 + 4 * reason, value);

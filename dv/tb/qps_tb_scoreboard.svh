@@ -21,6 +21,11 @@ class qps_outcome;
   byte_q_t mask;
   int abort_bridge;
 
+  // Stale outcome of a TLP toward a closed port, and an outcome the old link of its port can
+  // no longer give because the port has opened again
+  bit stale;
+  bit retired;
+
   // Cycles a drop record may be written in, when known only within a window
   longint earliest;
   longint latest;
@@ -69,6 +74,7 @@ class qps_outcome;
   endfunction
 
   function string sprint();
+    if (retired) return $sformatf("(old link) forward to port %0d: %s", port, tlp.sprint());
     case (kind)
       OUT_FORWARD: return $sformatf("forward to port %0d: %s", port, tlp.sprint());
       OUT_ANSWER: return $sformatf("answer at port %0d: %s", port, tlp.sprint());
@@ -154,7 +160,8 @@ class qps_expect;
   endfunction
 
   function bit can_forward(int port);
-    foreach (alts[i]) if (alts[i].kind == OUT_FORWARD && alts[i].port == port) return 1'b1;
+    foreach (alts[i])
+    if (alts[i].kind == OUT_FORWARD && alts[i].port == port && !alts[i].retired) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -299,6 +306,7 @@ class qps_scoreboard;
       qps_expect message = pending[i];
       if (message.met || message.source != SOURCE_SWITCH || message.kind != CLASS_P) continue;
       if (message.ingress != null || message.cycle + 256 >= answer.cycle) continue;
+      if (message.can_vanish()) continue;
       foreach (message.alts[a])
       if (message.alts[a].kind == OUT_ANSWER && message.alts[a].port == 0) begin
         qps_report::error($sformatf(
@@ -319,6 +327,7 @@ class qps_scoreboard;
       qps_expect message = pending[i];
       if (message.met || message.source != SOURCE_SWITCH || message.kind != CLASS_P) continue;
       if (message.ingress != null || message.cycle + 256 >= answer.cycle) continue;
+      if (message.can_vanish()) continue;
       foreach (message.alts[a])
       if (message.alts[a].kind == OUT_ANSWER && message.alts[a].port == 0) begin
         pass_count[PASS_CONFIG_WRITE_CPL]++;
@@ -367,7 +376,8 @@ class qps_scoreboard;
       if (item.met) continue;
       foreach (item.alts[a]) begin
         qps_outcome alt = item.alts[a];
-        if (!(alt.kind inside {OUT_FORWARD, OUT_ANSWER}) || alt.port != port) continue;
+        if (!(alt.kind inside {OUT_FORWARD, OUT_ANSWER}) || alt.port != port || alt.retired)
+          continue;
         if (!alt.accepts(tlp)) continue;
         item.met = 1'b1;
         item.met_alt = a;
@@ -410,6 +420,16 @@ class qps_scoreboard;
   function void report_unexpected(int port, qps_tlp tlp);
     string text = $sformatf("port %0d: unexpected TLP %s", port, tlp.sprint());
     bit similar = 1'b0;
+
+    // Name a TLP of the old link that reached the new one
+    foreach (pending[i])
+    foreach (pending[i].alts[a])
+    if (pending[i].alts[a].retired && pending[i].alts[a].port == port &&
+        pending[i].alts[a].accepts(tlp)) begin
+      qps_report::error($sformatf("port %0d: %s queued for the old link was sent on the new one",
+                                  port, tlp.sprint()));
+      return;
+    end
 
     // Show near misses with the same requester, tag and type
     foreach (pending[i])
