@@ -34,5 +34,6 @@ package qps_tb_pkg;
   `include "qps_tb_config_tests.svh"
   `include "qps_tb_error_tests.svh"
   `include "qps_tb_null_tests.svh"
+  `include "qps_tb_reopen_tests.svh"
 
 endpackage

@@ -1,5 +1,6 @@
 // Traffic generation, tests and their registry
 typedef class qps_directed_registry;
+typedef class qps_reopen_registry;
 typedef class qps_test_error_messages;
 typedef class qps_test_nullify_spares;
 
@@ -1380,6 +1381,7 @@ class qps_test_registry;
       end
       default: begin
         test = qps_directed_registry::create(name);
+        if (test == null) test = qps_reopen_registry::create(name);
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase
