@@ -656,7 +656,7 @@ module qps_egress_fetch
     end
   end
 
-  // Fresh contexts and what they leave behind
+  // Track fresh contexts and what they leave behind
   always_comb begin
     fresh_held = 1'b0;
     for (int i = 0; i < CTX_DEPTH; i++) if (ctx_valid[i] && !ctx[i].token.stale) fresh_held = 1'b1;

@@ -97,7 +97,7 @@ module qps_egress_line
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Request, read pipe and free
+  // Register the request, the read pipe and the free
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lreq_valid <= 1'b0;
