@@ -148,7 +148,6 @@ module qps_contain_port
   logic      [         1:0] settle;
   logic                     disable_hold;
   logic                     disable_hold_next;
-  logic                     open_q;
 
   // Error status
   logic                     surprise_q;
@@ -214,10 +213,8 @@ module qps_contain_port
       link_up_q  <= 1'b0;
       link_clean <= 1'b0;
       stalled_q  <= 1'b0;
-      open_q     <= 1'b0;
     end else begin
       link_up_q <= link_up;
-      open_q <= port_open;
       stalled_q <= egress_stalled;
       if (link_rise) link_clean <= controls_quiet;
       else if (link_up) link_clean <= link_clean && controls_quiet;
@@ -480,6 +477,12 @@ module qps_contain_port
   // Count the cycles a port that holds nothing of its last link waits to reopen
   localparam int unsigned REOPEN_LAG = SETTLE_MAX + 1;
   logic [2:0] reopen_wait;
+  logic       open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) open_q <= 1'b0;
+    else open_q <= port_open;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) reopen_wait <= '0;
