@@ -217,8 +217,8 @@ virtual class qps_reopen_test extends qps_contain_test;
       bit fresh = (opened >= 0) && (rx.start_cycle > opened);
       counts[read][outcome]++;
       if (outcome == STREAM_LOST) begin
-        check(1'b0, $sformatf("%s: no outcome for %s from port %0d at %0d", label, rx.tlp.sprint(),
-                              stream_sources[i], rx.start_cycle));
+        check(1'b0, $sformatf("%s: no outcome seen for %s from port %0d at %0d", label,
+                              rx.tlp.sprint(), stream_sources[i], rx.start_cycle));
         continue;
       end
       if (read)
@@ -276,6 +276,12 @@ class qps_test_stale_stream extends qps_reopen_test;
     super.new("stale_stream");
   endfunction
 
+  // The drive keeps its link up 200 cycles after link_disable, so the release comes first and
+  // the reopen bound counts from the link-down, which the model sees in its cycle
+  virtual function void prepare();
+    env.dll[port].down_delay = 200;
+  endfunction
+
   virtual task body();
     longint trigger;
     configure();
@@ -284,7 +290,7 @@ class qps_test_stale_stream extends qps_reopen_test;
     start_stream();
     env.wait_cycles(100);
     contain(trigger);
-    env.wait_cycles(300);
+    env.wait_cycles(40);
     release_and_reopen();
     report_reopen("stale_stream");
     env.wait_cycles(400);
@@ -343,6 +349,12 @@ class qps_test_reopen_thrice extends qps_reopen_test;
     super.new("reopen_thrice");
   endfunction
 
+  // The drive keeps its link up a while after link_disable, so each reopen counts from the
+  // link-down
+  virtual function void prepare();
+    env.dll[port].down_delay = 60;
+  endfunction
+
   virtual task body();
     longint trigger;
     configure();
@@ -363,7 +375,7 @@ class qps_test_reopen_thrice extends qps_reopen_test;
     env.wait_cycles(200);
     stop_stream();
     settle_stream();
-    judge_stream("reopen_thrice", 1'b1);
+    judge_stream("reopen_thrice", 1'b1, 1'b0);
     exercise(port, 8'h40);
   endtask
 endclass
@@ -529,7 +541,10 @@ class qps_test_stall_stale_backlog extends qps_reopen_test;
     env.dll[port].train_max = 40;
     release_sent = qps_report::cycle;
     fork
-      write_bridge(port, REG_CTN_STS, 32'h1);
+      begin
+        write_bridge(port, REG_CTN_STS, 32'h1);
+        release_done = qps_report::cycle;
+      end
     join_none
     while (valid_rise[port] < release_sent && waited < 3000) begin
       env.wait_cycles(1);
