@@ -105,15 +105,52 @@ specification leaves open.
   QPS_LOG_FULL_DROPS is accepted at any value in the resulting range, and the
   log FIFO of the bridge is no longer compared when such a record would have
   been stored in it.
-* Reopen at link-up. A TLP is taken as routed between its sop and 32 cycles
-  later. When a port's link comes up, a TLP that the model gave a closed
-  outcome may also be forwarded if its sop was at most 32 cycles before the
-  link-up. The port may still be closed until 4 cycles after the link-up,
-  plus 2 cycles for every TLP with a closed outcome toward it that can have
-  been routed in the 64 cycles before the link-up (or since fc_valid rose, if
-  that was later). A TLP whose sop comes before the end of that window may get
-  either outcome, and each one adds 2 cycles to the window. A drop in either
-  case is given a record time that reaches 264 cycles past the window.
+* Queue window. A TLP toward a downstream port is queued at its egress 5 to
+  32 cycles after its sop. The model keeps the cycles in which each port
+  opened and closed, and judges the TLP by the port state over that window,
+  widened by one cycle on each side because the model sees a port change one
+  cycle apart from the switch. A TLP must be forwarded when the port was open
+  throughout the window, and dropped as PORT_CLOSED or answered when it was
+  closed throughout. When the port opened or closed inside the window, either
+  outcome is accepted. The model takes a port as closed in the cycle after
+  link_up falls, in the trigger cycle of a surprise link-down or a stall, and
+  6 cycles after the eop of a TLP that trips a receive check.
+* Status of a stale request. A stale request is answered CA when its port was
+  contained with CPL_CA set in some cycle of its window, and UR when it was
+  not. A release takes effect somewhere between the sop of the release write
+  and the sop of its completion, so both statuses are accepted for a request
+  whose window meets that interval.
+* Old link. When a port opens, the model withdraws the forwarding of every TLP
+  it still expected on the old link. Such a TLP sent on the new link fails the
+  test as a TLP of the old link.
+* Reopen bound. In every test, the model checks that dn_fc_valid rises with
+  dn_link_disable low within 16 cycles of the latest of the events the
+  specification lists, with 3 cycles more for sampling. It sees two of those
+  events later than the switch does. The release is seen when the completion
+  of the release write leaves, although the write takes effect earlier. The
+  last outcome of a TLP received on the port, or of a fresh TLP toward it, is
+  seen when that outcome shows at a port, and a TLP that may have been dropped
+  without a visible trace holds the start of the bound until the end of the
+  test. The bound therefore never starts early, but it can start late, which
+  only makes the check weaker. A reopen before the completion of the release
+  write has left is within the bound and is counted apart, because the model
+  cannot tell when the write took effect. A reopen that comes before the
+  model has seen every other event is counted but not judged. While Link
+  Disable or Secondary Bus Reset is set, or a write that changes them waits
+  for its completion, the bound does not start, and afterwards it counts from
+  the completion of the write that cleared them, because the specification
+  does not say from which cycle it counts once these bits are cleared. A close
+  that meets a hot reset, rst_n or dn_hot_reset is not checked. At the end of
+  every test that reads the record counters, a ``MEASURED`` line gives these
+  counts and the longest delay that was judged.
+* Interrupt enables in flight. For a link change or a containment while a
+  configuration write to Command, MSI Control, Slot Control or QPS_CTN_CTL of
+  a downstream bridge waits for its completion, the model also accepts the
+  messages that the old enables give. An MSI write that only one of the two
+  settings sends is optional. For an upstream wire that only the old enables
+  change, the message to the old level and the message back are each
+  optional, so the model does not check that such a pair is complete. The
+  INTx tests check that the messages of one wire alternate.
 * Configuration write in flight. A TLP whose sop is at or after the sop of a
   configuration write and before the eop of that write's completion may be
   handled with the registers before or after the write, and writes take
@@ -237,6 +274,79 @@ or ``+sweep=surprise``, ``+sweep_from=N`` and ``+sweep_to=N``. The test stops
 sweeping after a round that leaves a TLP that the model expects undelivered,
 such as a register read that disagreed with the model, because every later
 settle would then wait for its full limit.
+
+Stale TLPs and the reopen
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following tests run in both builds. Each one checks every TLP through the
+model and the scoreboard, and then checks the outcomes of its own stream
+against the specification independently. A stream TLP is stale when its sop
+comes at least 8 cycles after the eop of the malformed TLP that contained the
+drive and more than 33 cycles before the drive's link came up. It is fresh
+when its sop follows the cycle the link came up. A stale TLP must not reach
+the new link, and a stale read must be answered once with UR or CA as stated
+under "Status of a stale request" above. A fresh TLP must be forwarded. Every
+read must be answered or forwarded. Each test prints its figures in
+``MEASURED`` lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Stimulus and checks
+   * - ``stale_stream``
+     - Single-beat posted writes (4-dword header, 16 bytes) and 64-byte reads
+       from port 0 toward drive 1, and in the accelerator build also from
+       port 2, with two TLPs waiting at each source in every cycle, so the
+       stream runs as fast as credits allow. CPL_CA is clear. The drive is
+       contained by a malformed TLP and released 40 cycles later, and it keeps
+       its link up for 200 cycles after dn_link_disable rises, so the
+       link-down is the last event of the reopen bound and the model measures
+       the bound from it. The link must come up within 3,000 cycles of the
+       release. Stale reads get UR, stale writes are dropped, and reads and
+       writes after the link-up reach the drive.
+   * - ``stale_ca``
+     - Reads only, CPL_CA set, and a new link that trains for 200 cycles
+       after the release. Reads queued before the release get CA, and reads
+       that arrive after the release write has completed and before the
+       link-up get UR. At least one read must fall in each group.
+   * - ``reopen_thrice``
+     - Three containments, each released at once, with the stream running
+       throughout and the drive holding its link up for 60 cycles after
+       dn_link_disable rises. The model must count one reopen per round.
+   * - ``trigger_after_reopen``
+     - Four rounds in which a malformed TLP from the drive arrives 0, 1, 3
+       and 8 cycles after its new link comes up (the first one is queued
+       before the link-up). The port must be contained again, and
+       dn_link_disable must rise within 16 cycles of the switch seeing the
+       eop.
+   * - ``reset_stale_drain``
+     - Ten stale reads are sent while port 0 accepts no transmit beat, so
+       their answers wait, and the release is sent without waiting for its
+       own completion. Six cycles after port 0 accepts beats again, rst_n is
+       asserted, and in a second round the upstream link goes down. A
+       configuration read queued during the reset must start in the first
+       cycle the upstream link is up, and the drive is used again
+       afterwards. The reads are limited to ten because a configuration
+       write cannot pass reads that hold every non-posted credit of port 0.
+   * - ``stall_stale_backlog``
+     - QPS_STALL_TIMEOUT is 1. The stream runs while the port is contained
+       and stops when dn_fc_valid rises after the release. The new link
+       trains for 40 cycles, so every stream TLP is stale, and no fresh TLP
+       is sent toward the port until the checks are done, because a fresh
+       TLP would start the timer. The port must stay up and QPS_CTN_STS must
+       read 0 after the backlog has drained. The test prints how many stale
+       TLPs were still owed an outcome at the link-up. In the storage build
+       only port 0 sends toward the drive, at most one TLP per cycle, which
+       the egress drains as fast, so the backlog at the link-up is small.
+   * - ``intx_lost_link``
+     - The host advertises four posted header credits and holds their
+       returns. The drive sends writes and then Assert_INTA, which waits
+       behind them, and its link then goes down. No Assert_INTx or
+       Deassert_INTx may leave port 0 for it, also after the port has been
+       released and reopened. A new Assert_INTA and Deassert_INTA on the new
+       link must give exactly one message each.
 
 Error signalling tests
 ----------------------

@@ -28,6 +28,7 @@ virtual class qps_reopen_test extends qps_contain_test;
   longint release_done;
   longint opened;
   longint closed_from;
+  int reopens_before;
 
   function new(string name);
     super.new(name);
@@ -115,10 +116,17 @@ virtual class qps_reopen_test extends qps_contain_test;
   // Release, then wait for the new link. A port that the stream holds closed shows here.
   task release_and_reopen(int limit = 3000);
     int waited = 0;
+    reopens_before = env.model.reopen_count[port];
     release_sent = qps_report::cycle;
     env.dll[port].enable_link = 1'b1;
     write_bridge(port, REG_CTN_STS, 32'h1);
     release_done = qps_report::cycle;
+
+    // The drive may still hold its old link up
+    while (link_fall[port] < closed_from - 8 && waited < limit) begin
+      env.wait_cycles(1);
+      waited++;
+    end
     while (!env.dll[port].link_up && waited < limit) begin
       env.wait_cycles(1);
       waited++;
@@ -151,7 +159,9 @@ virtual class qps_reopen_test extends qps_contain_test;
   // Print the reopen figure the model measured for the port
   function void report_reopen(string label);
     longint delay = env.model.last_reopen_delay[port];
-    if (delay >= 0)
+    if (env.model.reopen_count[port] == reopens_before)
+      check(1'b0, $sformatf("%s: the model saw no reopen of port %0d", label, port));
+    else if (delay >= 0)
       $display("MEASURED %s, port %0d: dn_fc_valid rose %0d cycles after the last event the reopen waits for (target at most 16)",
                label, port, delay);
     else if (delay == qps_model::REOPEN_BEFORE_RELEASE)
@@ -362,14 +372,14 @@ class qps_test_reopen_thrice extends qps_reopen_test;
     start_stream();
     env.wait_cycles(50);
     for (int round = 1; round <= 3; round++) begin
-      int reopens_before = env.model.reopen_count[port];
+      int count_before = env.model.reopen_count[port];
       note($sformatf("round %0d", round));
       contain(trigger);
       release_and_reopen();
       report_reopen($sformatf("reopen_thrice round %0d", round));
-      check(env.model.reopen_count[port] == reopens_before + 1, $sformatf(
+      check(env.model.reopen_count[port] == count_before + 1, $sformatf(
             "round %0d: the model saw %0d reopens of port %0d", round,
-            env.model.reopen_count[port] - reopens_before, port));
+            env.model.reopen_count[port] - count_before, port));
       env.wait_cycles(20);
     end
     env.wait_cycles(200);
@@ -539,6 +549,7 @@ class qps_test_stall_stale_backlog extends qps_reopen_test;
     // Stop the stream when dn_fc_valid rises, 40 cycles before the link-up
     env.dll[port].train_min = 40;
     env.dll[port].train_max = 40;
+    reopens_before = env.model.reopen_count[port];
     release_sent = qps_report::cycle;
     fork
       begin
