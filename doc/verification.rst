@@ -133,9 +133,11 @@ specification leaves open.
   without a visible trace holds the start of the bound until the end of the
   test. The bound therefore never starts early, but it can start late, which
   only makes the check weaker. A reopen before the completion of the release
-  write has left is within the bound and is counted apart, because the model
-  cannot tell when the write took effect. A reopen that comes before the
-  model has seen every other event is counted but not judged. While Link
+  write has left is counted apart and not judged, because the model cannot
+  tell when the write took effect. A reopen that comes before the model has
+  seen every other event is counted but not judged either. The bound is
+  therefore judged only where another event comes after the release, as in
+  ``stale_stream`` and ``reopen_thrice`` below. While Link
   Disable or Secondary Bus Reset is set, or a write that changes them waits
   for its completion, the bound does not start, and afterwards it counts from
   the completion of the write that cleared them, because the specification

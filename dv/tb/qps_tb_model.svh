@@ -1952,7 +1952,7 @@ class qps_model extends qps_commit_hook;
   // Reopen bound. The model sees the release when its completion leaves and an outcome when it
   // shows at a port, both no earlier than the switch, so the bound is counted from a cycle at or
   // after the one the specification names. A reopen before the completion of the release write
-  // has left is within the bound, because the write takes effect before that.
+  // has left is not judged, because the write takes effect at an unknown cycle before that.
   function void check_reopen(int port, bit valid_now, bit disable_now, bit reset_now);
     bit held_off;
     longint start;

@@ -165,7 +165,7 @@ virtual class qps_reopen_test extends qps_contain_test;
       $display("MEASURED %s, port %0d: dn_fc_valid rose %0d cycles after the last event the reopen waits for (target at most 16)",
                label, port, delay);
     else if (delay == qps_model::REOPEN_BEFORE_RELEASE)
-      $display("MEASURED %s, port %0d: dn_fc_valid rose before the completion of the release write left, within the bound",
+      $display("MEASURED %s, port %0d: dn_fc_valid rose before the completion of the release write left, not judged",
                label, port);
     else
       $display("MEASURED %s, port %0d: dn_fc_valid rose before the model had seen every event the reopen waits for",
