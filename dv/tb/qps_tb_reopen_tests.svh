@@ -28,6 +28,7 @@ virtual class qps_reopen_test extends qps_contain_test;
   longint release_done;
   longint opened;
   longint closed_from;
+  int reopens_before;
 
   function new(string name);
     super.new(name);
@@ -115,10 +116,17 @@ virtual class qps_reopen_test extends qps_contain_test;
   // Release, then wait for the new link. A port that the stream holds closed shows here.
   task release_and_reopen(int limit = 3000);
     int waited = 0;
+    reopens_before = env.model.reopen_count[port];
     release_sent = qps_report::cycle;
     env.dll[port].enable_link = 1'b1;
     write_bridge(port, REG_CTN_STS, 32'h1);
     release_done = qps_report::cycle;
+
+    // The drive may still hold its old link up
+    while (link_fall[port] < closed_from - 8 && waited < limit) begin
+      env.wait_cycles(1);
+      waited++;
+    end
     while (!env.dll[port].link_up && waited < limit) begin
       env.wait_cycles(1);
       waited++;
@@ -151,11 +159,13 @@ virtual class qps_reopen_test extends qps_contain_test;
   // Print the reopen figure the model measured for the port
   function void report_reopen(string label);
     longint delay = env.model.last_reopen_delay[port];
-    if (delay >= 0)
+    if (env.model.reopen_count[port] == reopens_before)
+      check(1'b0, $sformatf("%s: the model saw no reopen of port %0d", label, port));
+    else if (delay >= 0)
       $display("MEASURED %s, port %0d: dn_fc_valid rose %0d cycles after the last event the reopen waits for (target at most 16)",
                label, port, delay);
     else if (delay == qps_model::REOPEN_BEFORE_RELEASE)
-      $display("MEASURED %s, port %0d: dn_fc_valid rose before the completion of the release write left, within the bound",
+      $display("MEASURED %s, port %0d: dn_fc_valid rose before the completion of the release write left, not judged",
                label, port);
     else
       $display("MEASURED %s, port %0d: dn_fc_valid rose before the model had seen every event the reopen waits for",
@@ -217,8 +227,8 @@ virtual class qps_reopen_test extends qps_contain_test;
       bit fresh = (opened >= 0) && (rx.start_cycle > opened);
       counts[read][outcome]++;
       if (outcome == STREAM_LOST) begin
-        check(1'b0, $sformatf("%s: no outcome for %s from port %0d at %0d", label, rx.tlp.sprint(),
-                              stream_sources[i], rx.start_cycle));
+        check(1'b0, $sformatf("%s: no outcome seen for %s from port %0d at %0d", label,
+                              rx.tlp.sprint(), stream_sources[i], rx.start_cycle));
         continue;
       end
       if (read)
@@ -276,6 +286,12 @@ class qps_test_stale_stream extends qps_reopen_test;
     super.new("stale_stream");
   endfunction
 
+  // The drive keeps its link up 200 cycles after link_disable, so the release comes first and
+  // the reopen bound counts from the link-down, which the model sees in its cycle
+  virtual function void prepare();
+    env.dll[port].down_delay = 200;
+  endfunction
+
   virtual task body();
     longint trigger;
     configure();
@@ -284,7 +300,7 @@ class qps_test_stale_stream extends qps_reopen_test;
     start_stream();
     env.wait_cycles(100);
     contain(trigger);
-    env.wait_cycles(300);
+    env.wait_cycles(40);
     release_and_reopen();
     report_reopen("stale_stream");
     env.wait_cycles(400);
@@ -343,6 +359,12 @@ class qps_test_reopen_thrice extends qps_reopen_test;
     super.new("reopen_thrice");
   endfunction
 
+  // The drive keeps its link up a while after link_disable, so each reopen counts from the
+  // link-down
+  virtual function void prepare();
+    env.dll[port].down_delay = 60;
+  endfunction
+
   virtual task body();
     longint trigger;
     configure();
@@ -350,20 +372,20 @@ class qps_test_reopen_thrice extends qps_reopen_test;
     start_stream();
     env.wait_cycles(50);
     for (int round = 1; round <= 3; round++) begin
-      int reopens_before = env.model.reopen_count[port];
+      int count_before = env.model.reopen_count[port];
       note($sformatf("round %0d", round));
       contain(trigger);
       release_and_reopen();
       report_reopen($sformatf("reopen_thrice round %0d", round));
-      check(env.model.reopen_count[port] == reopens_before + 1, $sformatf(
+      check(env.model.reopen_count[port] == count_before + 1, $sformatf(
             "round %0d: the model saw %0d reopens of port %0d", round,
-            env.model.reopen_count[port] - reopens_before, port));
+            env.model.reopen_count[port] - count_before, port));
       env.wait_cycles(20);
     end
     env.wait_cycles(200);
     stop_stream();
     settle_stream();
-    judge_stream("reopen_thrice", 1'b1);
+    judge_stream("reopen_thrice", 1'b1, 1'b0);
     exercise(port, 8'h40);
   endtask
 endclass
@@ -527,9 +549,13 @@ class qps_test_stall_stale_backlog extends qps_reopen_test;
     // Stop the stream when dn_fc_valid rises, 40 cycles before the link-up
     env.dll[port].train_min = 40;
     env.dll[port].train_max = 40;
+    reopens_before = env.model.reopen_count[port];
     release_sent = qps_report::cycle;
     fork
-      write_bridge(port, REG_CTN_STS, 32'h1);
+      begin
+        write_bridge(port, REG_CTN_STS, 32'h1);
+        release_done = qps_report::cycle;
+      end
     join_none
     while (valid_rise[port] < release_sent && waited < 3000) begin
       env.wait_cycles(1);
