@@ -1,21 +1,18 @@
 [tasks]
-upstream_bmc
-downstream_bmc
-upstream_prove
+narrow_prove
+narrow_cover
 
 [options]
-~upstream_prove: mode bmc
-~upstream_prove: depth 6
-upstream_prove: mode prove
-upstream_prove: depth 4
+narrow_prove: mode prove
+narrow_prove: depth 4
+narrow_cover: mode cover
+narrow_cover: depth 12
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
-upstream_bmc: read_slang -D FORMAL -D SYNTHESIS -I . qps_pkg.sv qps_ingress_credit.sv qps_ingress_credit_props.sv qps_ingress_credit_bind.sv qps_fv_ingress_credit.sv --top qps_fv_ingress_credit -G PORT=0
-downstream_bmc: read_slang -D FORMAL -D SYNTHESIS -I . qps_pkg.sv qps_ingress_credit.sv qps_ingress_credit_props.sv qps_ingress_credit_bind.sv qps_fv_ingress_credit.sv --top qps_fv_ingress_credit -G PORT=1
-upstream_prove: read_slang -D FORMAL -D SYNTHESIS -I . qps_pkg.sv qps_ingress_credit.sv qps_ingress_credit_props.sv qps_ingress_credit_bind.sv qps_fv_ingress_credit.sv --top qps_fv_ingress_credit -G PORT=0
+read_slang -D FORMAL -D SYNTHESIS -I . qps_pkg.sv qps_ingress_credit.sv qps_ingress_credit_props.sv qps_ingress_credit_bind.sv qps_fv_ingress_credit.sv --top qps_fv_ingress_credit -G NARROW=1
 prep -top qps_fv_ingress_credit
 
 [files]

@@ -6,12 +6,13 @@ module qps_ingress_credit
     parameter qps_cfg_t CFG = QPS_CFG_STORAGE,
     parameter int unsigned PORT = 0,
     parameter type pool_req_t = qps_pool_req_t,
-    localparam int unsigned HDR_W = 8,
-    localparam int unsigned DATA_W = 12,
+    // Counter widths, narrowed only by the formal harness so that its proof reaches a wrap
+    parameter int unsigned HDR_W = 8,
+    parameter int unsigned DATA_W = 12,
     localparam int unsigned TLP_DATA_W = 9,
     localparam int unsigned RET_HDR_W = 2,
     localparam int unsigned RET_DATA_W = 11,
-    localparam int unsigned USE_W = 13
+    localparam int unsigned USE_W = DATA_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -104,7 +105,7 @@ module qps_ingress_credit
 
     // Grow when the partner has less than half its credits, or two maximum TLPs, left
     for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
-      grow_slack[c] = (size[c] >> 1) < DATA_W'(GROW_SLACK) ? size[c] >> 1 : DATA_W'(GROW_SLACK);
+      grow_slack[c] = 32'(size[c] >> 1) < GROW_SLACK ? size[c] >> 1 : DATA_W'(GROW_SLACK);
     end
 
     for (int unsigned c = 0; c < QPS_CLASSES; c++) begin

@@ -1,8 +1,10 @@
 // Ingress credit property binding
 
 bind qps_ingress_credit qps_ingress_credit_props #(
-    .CFG (CFG),
-    .PORT(PORT)
+    .CFG   (CFG),
+    .PORT  (PORT),
+    .HDR_W (HDR_W),
+    .DATA_W(DATA_W)
 ) u_ingress_credit_props (
     .clk(clk),
     .rst_n(rst_n),

@@ -8,8 +8,8 @@ module qps_ingress_credit_props
     parameter qps_cfg_t CFG = QPS_CFG_STORAGE,
     parameter int unsigned PORT = 0,
     parameter type pool_req_t = qps_pool_req_t,
-    localparam int unsigned HDR_W = 8,
-    localparam int unsigned DATA_W = 12,
+    parameter int unsigned HDR_W = 8,
+    parameter int unsigned DATA_W = 12,
     localparam int unsigned TLP_DATA_W = 9,
     localparam int unsigned RET_HDR_W = 2,
     localparam int unsigned RET_DATA_W = 11
@@ -97,7 +97,7 @@ module qps_ingress_credit_props
     assign partner_data = fc_valid ? data_alloc[c] : last_data;
     assign hdr_window = partner_hdr - recv_hdr;
     assign data_window = partner_data - recv_data;
-    assign overrun = counted && (hdr_window == '0 || DATA_W'(count_data) > data_window);
+    assign overrun = counted && (hdr_window == '0 || 32'(count_data) > 32'(data_window));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -151,9 +151,9 @@ module qps_ingress_credit_props
 
     // Returns come only for credits that are held
     `QPS_ASSUME(return_hdr_held, 1'b1,
-                HELD_HDR_W'(return_hdr[c]) <= held_hdr + HELD_HDR_W'(counted))
+                32'(return_hdr[c]) <= 32'(held_hdr) + 32'(counted))
     `QPS_ASSUME(return_data_held, 1'b1,
-                HELD_DATA_W'(return_data[c]) <= held_data + (counted ? HELD_DATA_W'(count_data) : '0))
+                32'(return_data[c]) <= 32'(held_data) + (counted ? 32'(count_data) : '0))
 
     // The port enables FC initialization only once nothing of the last link is held
     `QPS_ASSUME(enable_when_empty, fc_enable && !fc_valid,
