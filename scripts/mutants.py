@@ -36,6 +36,7 @@ OPERATORS = [
 SLOWEST_FIRST = ["egress", "ingress", "contain", "tlp_gen", "config", "buffer", "route",
                  "order_queue"]
 NO_SPACE = "No space left on device"
+PROOF_LIMIT = 300
 
 CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|grant|gnt|open|full|empty|busy|"
                            r"pending|request|req|enable|drop|final|abandon|closed|done)\b")
@@ -122,7 +123,7 @@ def prepare(row):
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for folder in ["rtl", "dv"]:
+    for folder in ["rtl", "dv", "formal"]:
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
     path = os.path.join(work, row["file"])
     with open(path) as handle:
@@ -137,6 +138,15 @@ def prepare(row):
     with open(path, "w") as handle:
         handle.writelines(lines)
     return None
+
+
+def is_proof(row):
+    """A row whose test names a SymbiYosys task (formal/<file>.sby:<task>) is settled by a proof."""
+    return row["test"].startswith("formal/")
+
+
+def unit_of_row(row):
+    return None if is_proof(row) else row["test"][len("unit_"):]
 
 
 def write_pool(rows, units):
@@ -159,8 +169,16 @@ def write_pool(rows, units):
                  f"\t@cd {work} && {timed} timeout 900 {binary} {run_flags} >run.log 2>&1; "
                  f"echo $$? >run.rc; }} 2>run.time"]
     for row in rows:
-        unit = row["test"][len("unit_"):]
         work = row["id"]
+        if is_proof(row):
+            sby, task = row["test"].split(":")
+            text += [f"all: {work}/run.rc",
+                     f"{work}/run.rc:",
+                     f"\t@echo 'mutants: proving {work}'; cd {work} && {timed} TMPDIR=/tmp "
+                     f"timeout {PROOF_LIMIT} sby -f {sby} -d proof {task} >proof.log 2>&1; "
+                     f"echo $$? >run.rc; }} 2>run.time"]
+            continue
+        unit = unit_of_row(row)
         # Build, run and delete the objects in one job, so that at most one object folder per job
         # is on disk. The copy of the sources and the logs stay. The build is ordered after the
         # unmutated build so that the compiler cache holds its objects, and it only reads the
@@ -211,6 +229,23 @@ def read_text(path):
             return handle.read()
     except OSError:
         return None
+
+
+def proof_outcome(work):
+    """Return the outcome of a proof folder and the summary line of its log."""
+    status = read_text(os.path.join(work, "run.rc"))
+    log = read_text(os.path.join(work, "proof.log")) or ""
+    done = [line for line in log.splitlines() if " DONE (" in line]
+    tail = done[-1].strip() if done else "\n".join(log.strip().splitlines()[-3:])
+    if status is None:
+        return "no exit status", tail
+    if status.strip() == "124":
+        return "time-out", tail
+    if status.strip() == "0" and done and "DONE (PASS" in done[-1]:
+        return "proved", tail
+    if done and "DONE (FAIL" in done[-1]:
+        return "proof failed", tail
+    return "proof undecided", tail
 
 
 def outcome_of(work):
@@ -276,8 +311,8 @@ def run(jobs, only):
         seconds = cpu_seconds(os.path.join(ROOT, "build", "logs", f"build_unit_{unit}.time"))
         return (-(seconds or 0), order.get(unit, len(order)), unit)
 
-    units = sorted({row["test"][len("unit_"):] for row in planted}, key=build_cost)
-    planted.sort(key=lambda row: units.index(row["test"][len("unit_"):]))
+    units = sorted({unit_of_row(row) for row in planted if not is_proof(row)}, key=build_cost)
+    planted.sort(key=lambda row: units.index(unit_of_row(row)) if not is_proof(row) else -1)
     print(f"mutants: unit order {' '.join(units)}")
 
     # Build and run everything in one job pool
@@ -286,7 +321,7 @@ def run(jobs, only):
           flush=True)
     subprocess.run(["make", "-k", "-j", str(jobs), "-C", root, "-f", pool, "all"])
 
-    report_cpu(root, units, planted)
+    report_cpu(root, units, [row for row in planted if not is_proof(row)])
 
     # Every unmutated testbench must pass, or its rows prove nothing
     broken = {}
@@ -297,14 +332,21 @@ def run(jobs, only):
             print(f"mutants: the unmutated {unit} testbench {outcome}, so its rows cannot count")
             print(tail)
 
-    counts = {"caught": 0, "survived": 0, "waived": 0, "known": 0, "not run": 0, "listed": 0}
+    counts = {"caught": 0, "proved": 0, "survived": 0, "waived": 0, "known": 0, "not run": 0,
+              "listed": 0}
     for row in rows:
-        unit = row["test"][len("unit_"):]
+        unit = unit_of_row(row)
         waived = row["waiver"].startswith("waived:")
         listed = row["waiver"].startswith("known issue:")
         tail = ""
         if row["id"] in unplanted:
             outcome, verdict = unplanted[row["id"]], "not run"
+        elif is_proof(row):
+            outcome, tail = proof_outcome(os.path.join(root, row["id"]))
+            verdict = {"proved": "proved", "proof failed": "survived"}.get(outcome, "not run")
+            if waived or listed:
+                verdict = "not run"
+                outcome = "a row settled by a proof must not also be waived or listed"
         elif unit in broken:
             outcome, verdict = f"unmutated testbench {broken[unit]}", "not run"
         else:
@@ -319,26 +361,31 @@ def run(jobs, only):
             else:
                 verdict = "not run"
         counts[verdict] += 1
-        label = {"caught": "caught", "survived": "SURVIVED", "waived": "waived (survived)",
+        label = {"caught": "caught", "proved": "proved equivalent", "survived": "SURVIVED",
+                 "waived": "waived (survived)",
                  "known": "survived, listed as a known issue", "not run": "NOT RUN",
                  "listed": "LISTED-BUT-CAUGHT"}[verdict]
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} "
               f"'{row['old']}' -> '{row['new']}': {label} ({outcome})")
-        if verdict in ("caught", "listed") and tail:
+        if is_proof(row) and tail:
+            print("    " + tail)
+        elif verdict in ("caught", "listed") and tail:
             print("    " + first_failure(os.path.join(root, row["id"], "run.log")))
         elif verdict in ("survived", "not run") and tail:
             print("    " + tail.replace("\n", "\n    "))
 
     folders = [os.path.join(root, "base", unit) for unit in units]
-    folders += [os.path.join(root, row["id"]) for row in planted]
+    folders += [os.path.join(root, row["id"]) for row in planted if not is_proof(row)]
     full = [os.path.basename(work) for work in folders if "disk is full" in outcome_of(work)[0]]
     if full:
         print(f"mutants: FAILED, the disk filled up during the builds of {' '.join(full)}")
-    print(f"mutants: {counts['caught']} caught, {counts['survived']} survived, "
-          f"{counts['waived']} waived, {counts['known']} known survivors, "
-          f"{counts['not run']} not run, {counts['listed']} listed but caught")
+    print(f"mutants: {counts['caught']} caught, {counts['proved']} proved equivalent, "
+          f"{counts['survived']} survived, {counts['waived']} waived, "
+          f"{counts['known']} known survivors, {counts['not run']} not run, "
+          f"{counts['listed']} listed but caught")
     failed = counts["survived"] + counts["not run"] + counts["listed"] + len(broken)
-    print(f"mutants: {counts['caught'] + counts['waived']} passed, {failed} failed")
+    passed = counts["caught"] + counts["proved"] + counts["waived"]
+    print(f"mutants: {passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
 
