@@ -1,4 +1,4 @@
-// Reset start property bindings
+// Reset start property binding of the containment state
 
 bind qps_contain_port qps_reset_start_props #(
     .CONTAIN   (1'b1),
@@ -9,14 +9,4 @@ bind qps_contain_port qps_reset_start_props #(
     .fc_enable(fc_enable),
     .settle(settle),
     .reg_valid(1'b0)
-);
-
-bind qps_config qps_reset_start_props #(
-    .CONTAIN(1'b0)
-) u_reset_start_props (
-    .clk(clk),
-    .rst_n(rst_n),
-    .fc_enable(1'b0),
-    .settle(2'd0),
-    .reg_valid(reg_valid)
 );
