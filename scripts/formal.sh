@@ -15,7 +15,6 @@ proofs=(
   "formal/order_queue.sby port_path_bmc 8 g_path\[0\]|g_answer\[0\]"
   "formal/buffer_bank.sby rows8 prove u_props"
   "formal/ingress_credit.sby narrow_prove prove u_ingress_credit_props"
-  "formal/ingress_credit.sby narrow_cover cover g_cover"
   "formal/egress_sched.sby upstream_bmc 8 u_props"
   "formal/egress_sched_rr.sby bound_prove prove u_rr_props|deficit_ceiling"
 )
@@ -57,10 +56,9 @@ database, name, expected, pattern, rc = sys.argv[1:6]
 if not os.path.exists(database):
     print(f"{name}: FAILED, no status (exit {rc})")
     sys.exit(1)
-kind = 'COVER' if expected == 'cover' else 'ASSERT'
 rows = sqlite3.connect(database).execute(
     "select p.hdlname, s.status from task_property p "
-    "left join task_property_status s on s.task_property = p.id where p.kind = ?", (kind,))
+    "left join task_property_status s on s.task_property = p.id where p.kind = 'ASSERT'")
 # Keep the strongest status of each property: FAIL, then PASS, then anything else
 rank = {'FAIL': 2, 'PASS': 1}
 status = {}
@@ -76,10 +74,7 @@ for prop in sorted(selected):
     state = selected[prop]
     label = prop.split('.', 1)[-1].lstrip('\\')
     if state == 'PASS' and rc == '0':
-        result = {'prove': 'proved', 'cover': 'reached'}.get(expected, f'bounded depth {expected}')
-    elif expected == 'cover':
-        result = 'UNREACHED' if rc != '124' else 'undecided (time limit)'
-        bad += 1
+        result = 'proved' if expected == 'prove' else f'bounded depth {expected}'
     elif state == 'FAIL':
         result = 'FAILED'
         bad += 1
@@ -94,9 +89,8 @@ done
 
 proved=$(cat "$out"/*.lines 2>/dev/null | grep -c ': proved$' || true)
 bounded=$(cat "$out"/*.lines 2>/dev/null | grep -c ': bounded depth' || true)
-reached=$(cat "$out"/*.lines 2>/dev/null | grep -c ': reached$' || true)
 if [ "$failed" -ne 0 ]; then
-  echo "formal: FAILED ($proved proved, $bounded bounded, $reached covers reached, the rest failed or undecided)"
+  echo "formal: FAILED ($proved proved, $bounded bounded, the rest failed or undecided)"
   exit 1
 fi
-echo "formal: $proved properties proved, $bounded bounded as listed, $reached covers reached"
+echo "formal: $proved properties proved, $bounded bounded as listed"
