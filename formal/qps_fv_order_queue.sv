@@ -51,6 +51,7 @@ module qps_fv_order_queue
       assume (enq_in[s].token.data_credits == '0);
       assume (enq_in[s].token.lines == '0);
       assume (!enq_in[s].token.shared && !enq_in[s].token.intx);
+      assume (!enq_in[s].token.stale && !enq_in[s].token.stale_ca);
       assume (enq_in[s].token.entry[QPS_ENTRY_W-1:2] == '0);
       assume (enq_in[s].token.id_hash[QPS_ID_HASH_W-1:1] == '0);
     end
