@@ -315,6 +315,9 @@ printed as one of these outcomes:
    * - caught
      - the test failed or its cycle watchdog fired
      - no
+   * - proved equivalent
+     - the SymbiYosys task named by the row passed on the copy
+     - no
    * - waived (survived)
      - the test passed on a row waived in the table
      - no
@@ -322,21 +325,72 @@ printed as one of these outcomes:
      - the test passed on a row listed as a known issue in the table
      - no
    * - SURVIVED
-     - the test passed on any other row
+     - the test passed on any other row, or the proof of the row failed
      - yes
    * - LISTED-BUT-CAUGHT
      - a waived or listed row was caught, so its entry is out of date
      - yes
    * - NOT RUN
-     - a build error, a wall-clock time-out, a missing status or a line
-       that is gone
+     - a build error, a wall-clock time-out, a missing status, a line that
+       is gone, or a proof that is undecided or hit its 300 s limit
      - yes
 
 A build error or a wall-clock time-out is never a catch. A row leaves the
 table only if its line no longer exists or it does not build, and later
 draws only add rows. ``dv/mutants_enabled.txt`` lists the units whose rows
-run. The run ends with ``mutants: N passed, M failed``, where caught and
-waived rows pass.
+run. The run ends with ``mutants: N passed, M failed``, where caught, proved
+and waived rows pass.
+
+A row whose fault no test can observe is settled by a proof instead of a
+test. Its test column names a SymbiYosys task as ``formal/<file>.sby:<task>``,
+and ``make mutants`` runs that task in the copy with the fault planted. Such a
+row counts as proved equivalent, not as a survivor or a waiver. Two rows are
+settled this way, and one row is waived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Settled by
+   * - M07
+     - ``store_ready`` of ``qps_ingress`` resets to 1 instead of 0
+     - ``formal/ingress_start.sby``, task ``start_prove``
+   * - M25
+     - the default of ``read_store_gnt`` in ``qps_tlp_gen`` is 1 instead of 0
+     - ``formal/tlp_gen_read.sby``, task ``small_prove``
+   * - M19
+     - ``tx_nullify`` of ``qps_egress_beat`` resets to 1
+     - waived, because tx_nullify is meaningful only with a valid eop beat and
+       its reset value is replaced at the first loaded beat
+
+``store_ready`` differs between the copy and the product only while rst_n is
+low and in the first cycle after it rises. It is read only by the next values
+of fc_valid and of ``quiescent`` (read in ``qps_ingress.sv``), which are held
+in reset while rst_n is low. The checker ``dv/sva/qps_reset_start_props.sv``,
+bound into ``qps_contain_port`` and ``qps_config``, states that fc_enable is
+low in the first cycle after reset, so fc_valid stays low in both, and that
+in the second cycle the settle count has not reached its end, so the hold
+ignores ``ingress_quiescent``, and no register read is presented, so the
+status bit that shows ``quiescent`` is not sampled. From the third cycle on,
+the copy and the product hold the same values. The harness
+``formal/qps_fv_ingress_start.sv`` instantiates the containment state of the
+upstream port and of a downstream port and the configuration unit of the
+storage build with free inputs, and the task proves the checker by
+k-induction of depth 3 with ``smtbmc yices``. Checked in the fourth cycle
+instead, ``no_early_read`` fails at step 5, so the properties are not empty.
+
+``read_store_gnt`` takes its default only when no source index matches the
+read head, and it is read only by ``read_granted``, which also needs
+``read_present``. The checker ``dv/sva/qps_tlp_gen_read_props.sv`` states
+that ``read_present`` is high only while the read head names a source below
+NSRC. The harness ``formal/qps_fv_tlp_gen_read.sv`` instantiates
+``qps_tlp_gen`` with one downstream port and one non-posted header credit per
+port, assumes that every completion request names a source below NSRC, as
+every requester does, and proves the checker with ``abc pdr``. Without the
+assumption on the configuration requests the property fails at step 3. The
+same task on the storage build's configuration had not finished after 600
+seconds.
 
 Formal
 ------
@@ -373,37 +427,43 @@ Proofs
      - Engine
      - Result
    * - Order queue, port 0 path, posted and non-posted traffic
-     - FIFOs of 2
+     - FIFOs of 3
      - ``abc pdr``
      - proved
    * - Order queue, port 0 path, posted and completion traffic
-     - FIFOs of 2
+     - FIFOs of 3
      - ``abc pdr``
      - proved
    * - Order queue, generator path
-     - 2 completion entries
+     - 3 completion entries
      - ``abc pdr``
      - proved
    * - Order queue, port 0 path, all three classes
-     - FIFOs of 2
+     - FIFOs of 3
      - ``smtbmc bitwuzla``
      - bounded, depth 8
    * - Buffer bank
      - 8 rows
      - ``smtbmc yices``, k-induction of depth 6
      - proved
-   * - Ingress credit manager, upstream port
-     - storage build credits
+   * - Ingress credit manager, narrow counters
+     - 3-bit header and 5-bit data counters, 2 header and 4 to 8 data
+       credits per class
+     - ``smtbmc yices``, k-induction of depth 4
+     - proved
+   * - Ingress credit manager, narrow counters, covers (not run by
+       ``make formal``)
+     - as above
      - ``smtbmc bitwuzla``
-     - bounded, depth 6
-   * - Ingress credit manager, downstream x4 port
-     - storage build credits
-     - ``smtbmc bitwuzla``
-     - bounded, depth 6
+     - reached within depth 12
    * - Egress scheduler, upstream egress
      - one downstream port and the generator
      - ``smtbmc bitwuzla``
      - bounded, depth 8
+   * - Egress scheduler, round robin
+     - two downstream ports and the generator
+     - ``smtbmc yices``, k-induction of depth 12
+     - proved
 
 A bounded proof finds no failure within that many cycles from reset and says
 nothing beyond them. The depths are set by the time limit.
@@ -412,11 +472,12 @@ Order queue
 ~~~~~~~~~~~
 
 The harness ``formal/qps_fv_order_queue.sv`` uses a configuration of its own
-with one downstream port, egress port 1, and header credits that give FIFOs
-of 2 entries per class on the path from port 0 and 2 completion entries on
-the generator path. Token fields that the queue only carries (data credits,
-line count, shared, INTx) are held at zero, the entry is limited to 2 bits
-and the ID hash to 1 bit. The queue treats every value of these fields
+with one downstream port, egress port 1, and no header credits on port 0 and
+on the non-posted class of port 1, so the three spare entries of each class
+give FIFOs of 3 entries per class on the path from port 0 and 3 completion
+entries on the generator path. Token fields that the queue only carries (data
+credits, line count, shared, INTx, and the stale stamp and its answer) are
+held at zero, the entry is limited to 2 bits and the ID hash to 1 bit. The queue treats every value of these fields
 alike. The proof of the port 0 path with all three classes at once did not
 finish within the limit with ``abc pdr``, so the unbounded proofs take the
 non-posted and the completion class one at a time with the posted class.
@@ -499,15 +560,54 @@ Ingress credit manager
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The harness ``formal/qps_fv_ingress_credit.sv`` instantiates
-``qps_ingress_credit`` with the credits of the storage build, and
-``dv/sva/qps_ingress_credit_bind.sv`` binds the checker into it. The checker
-keeps the partner's received counters, restarted at every FC initialization,
-the credits counted and not yet returned, the returns on their way to
-``fc_adv``, and the allowance agreed with the shared pool. The partner
-keeps within the advertisement (formal only), a TLP counts at most the 256
-data credits of a 1,024-dword Length field (a malformed TLP is counted as
-sent), returns name only held credits, and the port enables FC
-initialization only when nothing of the last link is held.
+``qps_ingress_credit``, and ``dv/sva/qps_ingress_credit_bind.sv`` binds the
+checker into it. The checker keeps the partner's received counters,
+restarted at every FC initialization, the credits counted and not yet
+returned, the returns on their way to ``fc_adv``, and the allowance agreed
+with the shared pool. The partner keeps within the advertisement (formal
+only), a TLP counts at most the 256 data credits of a 1,024-dword Length
+field (a malformed TLP is counted as sent), returns name only held credits,
+and the port enables FC initialization only when nothing of the last link is
+held.
+
+The proof runs on narrow counters, so that it reaches a wrap. The parameters
+``HDR_W`` and ``DATA_W`` of ``qps_ingress_credit`` set the widths of the
+header and data counters. They are 8 and 12 in both builds, and the harness
+sets them to 3 and 5 with ``NARROW=1``. Every class then has 2 header credits,
+a minimum of 4 data credits and a maximum of 8 (a growth factor of 4), so one
+grow and one shrink step are possible and every window stays within half the
+counter range, as the credit formula needs. ``fc_adv`` wraps after 6 returned
+header credits or 28 returned data credits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Counters and credits
+     - Engine
+     - Result
+   * - ``narrow_prove``
+     - 3-bit header and 5-bit data counters, credits above
+     - ``smtbmc yices``, k-induction of depth 4
+     - every property proved
+   * - ``narrow_cover``
+     - as above
+     - ``smtbmc bitwuzla``, depth 12
+     - every cover reached, not run by ``make formal``
+
+The covers (formal only) show that the proof is not empty. For every class
+the checker's environment reaches a wrap of the header and of the data
+counter of ``fc_adv`` while fc_valid stays high, and a shrink while fc_valid
+is high after a grow of the same class. They are reached at steps 8 to 11
+from reset. ``make formal`` does not run ``narrow_cover``, because it needs
+about 30 seconds on an idle machine and over 120 on a loaded one, which would
+put the target past its time. You run it with
+``sby -f formal/ingress_credit.sby narrow_cover``, and you must run it again
+after any change to the harness or to the checker's assumptions.
+The induction covers every reachable state, so the properties hold past any
+number of wraps, grows and shrinks. No formal task uses the counter widths or
+the credits of the builds. These are checked only in simulation, where the
+checker is bound into every ingress of the ingress unit testbench.
 
 .. list-table::
    :header-rows: 1
@@ -522,8 +622,8 @@ initialization only when nothing of the last link is held.
      - The window never exceeds the credits of the class, so credits in use
        never exceed those advertised.
    * - ``allowance_range``, ``allowance_steps``, ``grow_has_room``
-     - The data allowance stays between its minimum and 32 times the header
-       credits, in steps of 4.
+     - The data allowance stays between its minimum and the growth factor
+       times the header credits, in steps of 4.
    * - ``init_credits``
      - FC initialization starts from the initial credits with nothing held.
    * - ``hdr_adv_forward``, ``data_adv_forward``
@@ -534,16 +634,15 @@ initialization only when nothing of the last link is held.
      - The internal counters follow the reference. These hold the
        induction together.
 
-The bounded check starts from reset, so within its depth the received
-counters do not wrap. A k-induction task (``upstream_prove``) is in
-``formal/ingress_credit.sby`` but is not run by ``make formal``, because at
-depths 3 and 4 it gave no answer within four minutes, and ``abc pdr`` gave
-none within two. The wrap of the counters is therefore checked only in
-simulation. The depth is also too short for a grow followed by a shrink. A
-deliberate test bug on a copy of the RTL, which leaves the withheld step in
-``fc_adv``, passes the check at depth 6, and a run of depth 10 on that copy
-gave no answer within 400 seconds. In simulation the window limits are checked
-only while no overrun by the partner is outstanding, because the ingress
+A deliberate test bug on a copy of the RTL, never in the product, leaves the
+withheld shrink step in ``fc_adv`` (the term ``- (withhold[c] ? STEP : 0)``
+of the ``data_alloc`` update is removed). It passed the earlier bounded check
+of depth 6, because a grow followed by a shrink needs about 9 cycles from
+reset. On the copy, ``narrow_prove`` is undecided, because its induction step
+fails, so ``make formal`` fails. A bounded run of the narrow harness on the
+copy fails ``data_conserved`` of the completion class at step 8, after a grow
+and a shrink, in 41 seconds. In simulation the window limits are checked only
+while no overrun by the partner is outstanding, because the ingress
 testbench overruns credits on purpose.
 
 Egress scheduler
@@ -588,13 +687,92 @@ initialization and do not change while its credit valid stays high
        the generator is served first and the ports share a deficit-weighted
        round robin.
 
-Because the deficit-weighted round robin between ports has no fixed bound,
 ``pick_bound`` holds a port to 3 cycles only while it is the only port with a
 queued head. The harness has port 1 as its only port source, where this
 condition always holds. With a bound of 1 the check fails at step 5,
 and a deliberate test bug on a copy of the RTL that drops the credit check
 from the eligibility fails ``pick_data_fits`` at step 4. Heads of a TLP whose tail is still open,
 which wait for their lines, are outside ``pick_bound``.
+
+Round robin between ports
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``formal/qps_fv_egress_sched_rr.sv`` instantiates
+``qps_egress_sched`` for the upstream egress of a configuration with two
+downstream ports, so ports 1 and 2 and the generator are its sources, and
+the checker ``dv/sva/qps_egress_sched_rr_props.sv`` bounds the wait of a
+port head. A decision is a pick of a port source by the open scheduler.
+``decision_bound`` counts the decisions that pass over a head while it stays
+eligible (open, room, a steady partner limit that covers two maximum TLPs,
+order check passed, data ready, no restore, steady weights) and the generator
+has nothing queued, and it fails when the count exceeds the bound. The
+generator is served first, so its picks are not decisions, and a bound holds
+only while it is idle. ``generator_not_decision`` checks that every open pick
+that is not a decision comes from the generator.
+
+The proof ``bound_prove`` is a k-induction of depth 12 with
+``smtbmc yices``. It restricts the surroundings in these ways:
+
+* the partner advertises infinite credits, so eligibility rests on the heads,
+  and the credit checks stay with the one-port proof above,
+* the lines of every head are in the store (``live_in`` inactive),
+* the weights of ports 1 and 2 are 0 or 1, so the quantum is 32 data credits,
+* every port TLP carries 31 or 32 data credits, so one TLP costs at least a
+  quantum.
+
+Under these limits at most 7 decisions pass over an eligible head. With a
+bound of 6 a bounded run fails at step 14, and with a bound of 5 at step 12, so
+7 is the exact bound. The helper ``deficit_ceiling`` (formal only) asserts
+that no deficit exceeds one quantum, which holds the induction together.
+
+With smaller TLPs a port can win up to a quantum's worth of decisions in a
+row, so the bound grows with the weights and has no proof. Without the
+``DECISIONS`` parameter the checker takes its bound from the weights, as the
+following reasoning gives it. Let Q be 32 times the weight of a port (a
+weight of 0 counts as 1). Between two grants of a waiting port, another port
+is granted at most Q + 2 times per refill, because each grant charges at
+least one credit a cycle late. With one other port, a decision with no
+positive deficit goes to the waiting port, because the other port was granted
+last. With two or more other ports, the refill decision can go to another
+port each time, and a port whose deficit fell to the floor of -16,384 waits
+until refills of Q a round bring it above zero. The checker's bound is four
+times the decisions between two grants plus one, because the head needs at
+most three grants of its port to be reached by the class round robin, plus
+one cycle before it is seen. A deficit can fall far below zero only when a
+TLP costs more than the quantum, which takes a weight of 1 (or 0) and TLPs
+over 496 bytes. With the reset weight of 8 it cannot happen.
+
+Stale tokens
+~~~~~~~~~~~~
+
+The checker ``dv/sva/qps_egress_stale_props.sv`` states the rules of stale
+TLPs (Interface specification, Stale TLPs) at one egress. It is not bound
+into any testbench or harness and has not been run, because the egress does
+not yet provide the signals it reads: the stale stamp of every enqueued
+token, whether a pick consumed partner credits (``pick_charged``), whether a
+pick goes to the link (``pick_sent``), and the qualifier of the stall timer
+(``fresh_queued``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``stale_stamp``
+     - A token is stamped stale exactly when the port is not open at its
+       enqueue.
+   * - ``stale_first``
+     - A token goes to the link only when no stale token of its path is
+       queued.
+   * - ``stale_not_charged``, ``stale_not_sent``
+     - A stale token never consumes partner credits and never goes to the
+       link.
+   * - ``stale_drains``
+     - While any head is stale and the egress has room, a token is picked in
+       every cycle.
+   * - ``stall_fresh_only``
+     - The stall timer qualifier is high exactly while a fresh token is
+       queued.
 
 Simulation twins
 ~~~~~~~~~~~~~~~~
@@ -622,6 +800,19 @@ Simulation twins
      - egress unit testbench (``dv/unit/egress/files.f``), all four egress
        instances
      - runs in ``make test``
+   * - ``qps_egress_sched_rr_props``
+     - not yet listed in ``dv/unit/egress/files.f``
+     - not run by ``make test``. A copy of the egress unit testbench with
+       the checker bound (bound from the weights) passed seed 1.
+   * - ``qps_tlp_gen_read_props``
+     - not yet listed in ``dv/unit/tlp_gen/files.f``
+     - not run by ``make test``. A copy of the generator unit testbench with
+       the checker bound passed seed 1.
+   * - ``qps_reset_start_props``
+     - not yet listed in ``dv/unit/contain/files.f`` and
+       ``dv/unit/config/files.f``
+     - not run by ``make test``. Copies of the containment and
+       configuration unit testbenches with the checker bound passed seed 1.
 
 
 The first runs of the bound checkers failed on wrong assumptions and on
