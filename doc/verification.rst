@@ -429,11 +429,11 @@ Proofs
    * - Order queue, port 0 path, posted and non-posted traffic
      - FIFOs of 3
      - ``abc pdr``
-     - proved
+     - proved without the time limit, undecided within it (see below)
    * - Order queue, port 0 path, posted and completion traffic
      - FIFOs of 3
      - ``abc pdr``
-     - proved
+     - undecided within the time limit (see below)
    * - Order queue, generator path
      - 3 completion entries
      - ``abc pdr``
@@ -477,12 +477,18 @@ on the non-posted class of port 1, so the three spare entries of each class
 give FIFOs of 3 entries per class on the path from port 0 and 3 completion
 entries on the generator path. Token fields that the queue only carries (data
 credits, line count, shared, INTx, and the stale stamp and its answer) are
-held at zero, the entry is limited to 2 bits and the ID hash to 1 bit. The queue treats every value of these fields
-alike. The proof of the port 0 path with all three classes at once did not
+held at zero, the entry is limited to 2 bits and the ID hash to 1 bit. The
+queue treats every value of these fields alike. The proof of the port 0 path with all three classes at once did not
 finish within the limit with ``abc pdr``, so the unbounded proofs take the
 non-posted and the completion class one at a time with the posted class.
 Interactions between the non-posted and completion FIFOs of one path are
 therefore covered only by the bounded check.
+
+Every class has three spare entries, so the FIFOs of the harness hold 3
+entries, and the two proofs of the port 0 path no longer finish within the
+120 s limit of ``make formal``, which therefore fails on them. Run on its own
+without the limit, the posted and non-posted task was proved in 609 s of wall
+time and 108 s of CPU time at a load average of about 30 on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -573,7 +579,7 @@ held.
 The proof runs on narrow counters, so that it reaches a wrap. The parameters
 ``HDR_W`` and ``DATA_W`` of ``qps_ingress_credit`` set the widths of the
 header and data counters. They are 8 and 12 in both builds, and the harness
-sets them to 3 and 5 with ``NARROW=1``. Every class then has 2 header credits,
+sets them to 3 and 5. Every class then has 2 header credits,
 a minimum of 4 data credits and a maximum of 8 (a growth factor of 4), so one
 grow and one shrink step are possible and every window stays within half the
 counter range, as the credit formula needs. ``fc_adv`` wraps after 6 returned

@@ -13,7 +13,7 @@ narrow_prove: smtbmc yices
 narrow_cover: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I . qps_pkg.sv qps_ingress_credit.sv qps_ingress_credit_props.sv qps_ingress_credit_bind.sv qps_fv_ingress_credit.sv --top qps_fv_ingress_credit -G NARROW=1
+read_slang -D FORMAL -D SYNTHESIS -I . qps_pkg.sv qps_ingress_credit.sv qps_ingress_credit_props.sv qps_ingress_credit_bind.sv qps_fv_ingress_credit.sv --top qps_fv_ingress_credit
 prep -top qps_fv_ingress_credit
 
 [files]

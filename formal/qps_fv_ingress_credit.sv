@@ -4,12 +4,11 @@ module qps_fv_ingress_credit
   import qps_pkg::*;
 #(
     parameter int unsigned PORT = 0,
-    parameter bit NARROW = 1'b0,
-    localparam int unsigned HDR_W = NARROW ? 3 : 8,
-    localparam int unsigned DATA_W = NARROW ? 5 : 12,
+    localparam int unsigned HDR_W = 3,
+    localparam int unsigned DATA_W = 5,
     // Narrow counters need credits that keep every window within half their range
     localparam qps_fc_t FC_NARROW = '{ph: 8'd2, nph: 8'd2, cplh: 8'd2, pd: 12'd4, npd: 12'd4, cpld: 12'd4},
-    localparam qps_cfg_t CFG_NARROW = '{
+    localparam qps_cfg_t CFG = '{
         num_down: 1,
         down_width: 256,
         down_lanes: 4,
@@ -24,8 +23,7 @@ module qps_fv_ingress_credit
         rx_gap_limit: 64,
         stall_timeout: 64,
         log_depth: 1
-    },
-    localparam qps_cfg_t CFG = NARROW ? CFG_NARROW : QPS_CFG_STORAGE
+    }
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
