@@ -433,7 +433,7 @@ Proofs
    * - Order queue, port 0 path, posted and completion traffic
      - FIFOs of 3
      - ``abc pdr``
-     - undecided within the time limit (see below)
+     - proved without the time limit, undecided within it (see below)
    * - Order queue, generator path
      - 3 completion entries
      - ``abc pdr``
@@ -486,9 +486,10 @@ therefore covered only by the bounded check.
 
 Every class has three spare entries, so the FIFOs of the harness hold 3
 entries, and the two proofs of the port 0 path no longer finish within the
-120 s limit of ``make formal``, which therefore fails on them. Run on its own
-without the limit, the posted and non-posted task was proved in 609 s of wall
-time and 108 s of CPU time at a load average of about 30 on eight cores.
+120 s limit of ``make formal``, which therefore fails on them. Run one at a
+time without the limit at a load average of about 30 on eight cores, the
+posted and non-posted task was proved in 609 s of wall time and 108 s of CPU
+time, and the posted and completion task in 344 s and 92 s.
 
 .. list-table::
    :header-rows: 1
