@@ -468,6 +468,12 @@ Proofs
 A bounded proof finds no failure within that many cycles from reset and says
 nothing beyond them. The depths are set by the time limit.
 
+The last run of ``make formal`` took 189 s of wall time and 118 s of CPU time
+at a load average of about 30 on eight cores. It proved 92 properties and
+bounded 37, and it failed because the 30 properties of the two unbounded
+order queue proofs of the port 0 path were undecided at the time limit (see
+Order queue). The other tasks took 2 to 42 s each.
+
 Order queue
 ~~~~~~~~~~~
 
