@@ -14,9 +14,9 @@ proofs=(
   "formal/order_queue.sby generator_path prove g_path\[2\]"
   "formal/order_queue.sby port_path_bmc 8 g_path\[0\]|g_answer\[0\]"
   "formal/buffer_bank.sby rows8 prove u_props"
-  "formal/ingress_credit.sby upstream_bmc 6 u_ingress_credit_props"
-  "formal/ingress_credit.sby downstream_bmc 6 u_ingress_credit_props"
+  "formal/ingress_credit.sby narrow_prove prove u_ingress_credit_props"
   "formal/egress_sched.sby upstream_bmc 8 u_props"
+  "formal/egress_sched_rr.sby bound_prove prove u_rr_props|deficit_ceiling"
 )
 
 for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla python3; do
