@@ -228,6 +228,9 @@ class qps_model extends qps_commit_hook;
   bit bound_shut[NUM_PORTS];
   bit bound_reported[NUM_PORTS];
   longint bound_release[NUM_PORTS];
+
+  // First cycle the model saw dn_fc_valid low, or -1 while it is high
+  longint fc_low_since[NUM_PORTS];
   localparam longint REOPEN_BEFORE_RELEASE = -2;
   int reopens_before_release;
   int reopens_checked;
@@ -423,6 +426,7 @@ class qps_model extends qps_commit_hook;
     record_due = -1;
     recent_records.delete();
     queue_watch.delete();
+    fc_low_since = '{default: -1};
     foreach (port_changes[p]) port_changes[p].delete();
     recorded_open = '{default: 1'b0};
     ca_until = '{default: -1};
@@ -1409,6 +1413,14 @@ class qps_model extends qps_commit_hook;
       log_inexact[port] = 1'b1;
       return;
     end
+    // A drive whose link stays up can send while dn_fc_valid is low. The model sees fc_valid
+    // one cycle after the switch drives it, and the switch sees a sop one cycle after the port
+    // model drives it, so a sop from two cycles before the model saw fc_valid low is not taken.
+    if (port != 0 && fc_low_since[port] >= 0 && rx.start_cycle >= fc_low_since[port] - 2) begin
+      qps_report::debug($sformatf("model: port %0d ignores %s sent while fc_valid was low", port,
+                                  tlp.sprint()));
+      return;
+    end
     item = new(port, tlp);
     item.rx = rx;
 
@@ -1914,6 +1926,8 @@ class qps_model extends qps_commit_hook;
         regs[p].set(REG_CTN_STS, 8, 1, !(env.dll[p].link_up && valid_now && !contained[p]));
         check_reopen(p, valid_now, disable_now, reset_now);
       end
+      if (fc_valid[p] && !valid_now) fc_low_since[p] = qps_report::cycle;
+      if (valid_now) fc_low_since[p] = -1;
       fc_valid[p] = valid_now;
       if (p != 0 && port_open(p) != recorded_open[p]) begin
         if (port_open(p)) port_opens(p);
