@@ -115,6 +115,12 @@ specification leaves open.
   outcome is accepted. The model takes a port as closed in the cycle after
   link_up falls, in the trigger cycle of a surprise link-down or a stall, and
   6 cycles after the eop of a TLP that trips a receive check.
+* TLPs sent while dn_fc_valid is low. A drive that keeps its link up after
+  its port closed can still send, and the switch does not take those TLPs.
+  The model expects no outcome for a TLP whose sop the port model drove at
+  most two cycles before the model saw dn_fc_valid low, or later, because
+  each side sees the other one cycle late. A TLP within a cycle of that edge
+  is judged by this rule alone, so it could fail on the sampling.
 * Status of a stale request. A stale request is answered CA when its port was
   contained with CPL_CA set in some cycle of its window, and UR when it was
   not. A release takes effect somewhere between the sop of the release write
