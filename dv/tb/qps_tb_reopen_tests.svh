@@ -98,7 +98,7 @@ virtual class qps_reopen_test extends qps_contain_test;
   endtask
 
   // Contain the drive with a malformed TLP of its own. The port closes 6 cycles after the switch
-  // sees the eop, so every stream TLP whose sop is 8 cycles after the eop meets it closed.
+  // sees the eop, so every stream TLP whose sop is 8 or more cycles after the eop meets it closed.
   task contain(output longint trigger);
     void'(send_malformed(port));
     wait_contained(port, trigger);
@@ -450,8 +450,8 @@ class qps_test_reset_stale_drain extends qps_reopen_test;
     super.new("reset_stale_drain");
   endfunction
 
-  // Build a stale backlog: the host takes no completion, so stale reads wait for their answers,
-  // and the release goes out without waiting for its own completion
+  // Build a stale backlog: port 0 accepts no transmit beat, so stale reads wait for their
+  // answers, and the release goes out without waiting for its own completion
   task stale_backlog();
     longint trigger;
     qps_tlp release_write;
@@ -471,7 +471,7 @@ class qps_test_reset_stale_drain extends qps_reopen_test;
                    env.dll[port].link_up ? "up" : "still down", pending_toward(port)));
   endtask
 
-  // Let the backlog drain a few cycles, then reset
+  // Queue a configuration read that goes out in the first cycle of the new upstream link
   task first_access(output qps_rx_item item);
     item = send(0, new_cfg(1'b0, 1'b0, make_id(0, 0, 0), 0, 4'hf, 0, local_requester, 8'hc0));
   endtask
@@ -483,6 +483,8 @@ class qps_test_reset_stale_drain extends qps_reopen_test;
 
     note("rst_n while stale tokens drain");
     stale_backlog();
+
+    // Let the backlog drain a few cycles, then reset
     env.dll[0].tx.stall = 1'b0;
     env.wait_cycles(6);
     fork
