@@ -1170,8 +1170,9 @@ stale TLP never consumes partner credits, never starts the stall timer and
 never reaches the new link. A stale posted TLP that is dropped counts as a
 posted departure for the ordering of its path, so requests and completions
 queued behind it on the same path are not held back by it. Within one path
-every stale TLP precedes every fresh one, so a fresh TLP waits behind at most
-the stale TLPs that the path held at the reopen, drained at one per cycle.
+every stale TLP precedes every fresh one, so a fresh TLP waits at most for the
+stale TLPs that the egress held at the reopen. They take every second pick
+while fresh TLPs are eligible, and otherwise drain at up to one per cycle.
 
 A TLP's token is queued at each target egress between 5 and 32 cycles after
 the cycle of its sop beat at the ingress (the ingress asserts the upper
