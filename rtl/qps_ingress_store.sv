@@ -154,6 +154,7 @@ module qps_ingress_store
 
   slow_state_e slow_state;
   logic fetch_room;
+  logic null_room;
 
   always_comb begin
     for (int unsigned e = 0; e < NENT; e++) begin
@@ -172,10 +173,12 @@ module qps_ingress_store
         fast_pick  = 1'b1;
         fast_entry = QPS_ENTRY_W'(e);
       end
-      if (ready_map[e] && !fast_map[e] && slow_state == SLOW_IDLE && fetch_room) begin
-        slow_pick  = 1'b1;
-        slow_entry = QPS_ENTRY_W'(e);
-        if (!counted[e]) begin
+      if (ready_map[e] && !fast_map[e] && slow_state == SLOW_IDLE) begin
+        if (counted[e] && fetch_room) begin
+          slow_pick  = 1'b1;
+          slow_entry = QPS_ENTRY_W'(e);
+        end
+        if (!counted[e] && null_room) begin
           uncounted_pick  = 1'b1;
           uncounted_entry = QPS_ENTRY_W'(e);
         end
@@ -183,7 +186,10 @@ module qps_ingress_store
     end
 
     // Take an entry without credits first, because it holds one of the spares
-    if (uncounted_pick) slow_entry = uncounted_entry;
+    if (uncounted_pick) begin
+      slow_pick  = 1'b1;
+      slow_entry = uncounted_entry;
+    end
   end
 
   // Read arbiter
@@ -321,8 +327,15 @@ module qps_ingress_store
   // the line frees of the last one.
   logic slow_grant;
   logic slow_capture;
-  logic fetched_converted;
   logic [QPS_PORT_W-1:0] abandon_port[NENT];
+  logic [QPS_LCOUNT_W-1:0] flight_next;
+  logic [QPS_LCOUNT_W-1:0] flight_count;
+  logic flight_log;
+  logic [QPS_PORT_W-1:0] flight_port;
+  logic flight_converted;
+  logic flight_counted;
+  qps_class_e flight_cls;
+  logic [QPS_DCRED_W-1:0] flight_credits;
   logic fetched_full;
   logic [QPS_LCOUNT_W-1:0] fetched_next;
   logic [QPS_LCOUNT_W-1:0] fetched_count;
@@ -363,23 +376,35 @@ module qps_ingress_store
   // Copy the entry state at the read, because the entry is free from the next cycle
   always_ff @(posedge clk) begin
     if (slow_grant) begin
-      fetched_next <= freed[ADDR_W'(slow_cur)];
-      fetched_count <= line_count[ADDR_W'(slow_cur)];
-      fetched_log <= abandoned[ADDR_W'(slow_cur)] && good[ADDR_W'(slow_cur)];
-      fetched_port <= abandon_port[ADDR_W'(slow_cur)];
-      fetched_converted <= converted[ADDR_W'(slow_cur)];
-      fetched_counted <= counted[ADDR_W'(slow_cur)];
-      fetched_cls <= entry_class(slow_cur);
-      fetched_credits <= credits[ADDR_W'(slow_cur)];
+      flight_next <= freed[ADDR_W'(slow_cur)];
+      flight_count <= line_count[ADDR_W'(slow_cur)];
+      flight_log <= abandoned[ADDR_W'(slow_cur)] && good[ADDR_W'(slow_cur)];
+      flight_port <= abandon_port[ADDR_W'(slow_cur)];
+      flight_converted <= converted[ADDR_W'(slow_cur)];
+      flight_counted <= counted[ADDR_W'(slow_cur)];
+      flight_cls <= entry_class(slow_cur);
+      flight_credits <= credits[ADDR_W'(slow_cur)];
     end
-    if (slow_capture) begin
+
+    // Hold a counted entry until its drain is free
+    if (slow_capture && flight_counted) begin
+      fetched_next <= flight_next;
+      fetched_count <= flight_count;
+      fetched_log <= flight_log;
+      fetched_port <= flight_port;
+      fetched_counted <= flight_counted;
+      fetched_cls <= flight_cls;
+      fetched_credits <= flight_credits;
       fetched_hdr <= hdr_rd_rsp.hdr.hdr;
-      fetched_hdr[0] <= hdr_rd_rsp.hdr.hdr[0] | fetched_converted;
+      fetched_hdr[0] <= hdr_rd_rsp.hdr.hdr[0] | flight_converted;
       fetched_lines <= hdr_rd_rsp.lines.lines;
     end
   end
 
-  // Slow disposal, drain stage: free the remaining lines, log a closed port, return the credits
+  // Slow disposal, drain stages: free the remaining lines, log a closed port, return the credits
+  // A nullified entry skips the hold register and goes to a drain of its own, whose lines take
+  // the free port ahead of a counted drain. The counted drain gives way between two lines, so
+  // the lines of a closing or stale drain never hold back the nullified TLPs behind them.
   logic drain_busy;
   logic [QPS_LCOUNT_W-1:0] drain_next;
   logic [QPS_LCOUNT_W-1:0] drain_count;
@@ -389,16 +414,31 @@ module qps_ingress_store
   qps_class_e drain_cls;
   logic [QPS_DCRED_W-1:0] drain_credits;
   logic drain_left;
+  logic drain_free;
   logic drain_finish;
   logic drain_load;
+  logic [QPS_LCOUNT_W-1:0] null_next;
+  logic [QPS_LCOUNT_W-1:0] null_count;
+  logic [QPS_MAX_TLP_LINES-1:0][QPS_LINE_W-1:0] null_lines;
+  logic [QPS_LCOUNT_W-1:0] null_remaining;
+  logic null_left;
+  logic null_load;
 
   // Finish only after the record is taken, so that closed_ready does not reach the returns
   always_comb begin
+    null_left = null_next < null_count;
+    null_remaining = null_count - null_next;
+    null_load = slow_capture && !flight_counted;
     drain_left = drain_next < drain_count;
+    drain_free = drain_busy && drain_left && !null_left;
     drain_finish = drain_busy && !drain_log
-        && (!drain_left || (QPS_LCOUNT_W + 1)'(drain_next) + 1'b1 == (QPS_LCOUNT_W + 1)'(drain_count));
+        && (!drain_left || (drain_free
+        && (QPS_LCOUNT_W + 1)'(drain_next) + 1'b1 == (QPS_LCOUNT_W + 1)'(drain_count)));
     drain_load = fetched_full && (!drain_busy || drain_finish);
     fetch_room = !fetched_full || drain_load;
+
+    // A pick is captured three cycles later, by which time the nullified drain has freed these
+    null_room = null_remaining <= QPS_LCOUNT_W'(3);
   end
 
   assign closed_valid = drain_busy && drain_log;
@@ -413,13 +453,20 @@ module qps_ingress_store
       drain_counted <= 1'b0;
       drain_cls <= QPS_CLS_P;
       drain_credits <= '0;
+      null_next <= '0;
+      null_count <= '0;
       line_free <= '0;
     end else begin
-      if (slow_capture) fetched_full <= 1'b1;
+      if (slow_capture && flight_counted) fetched_full <= 1'b1;
       else if (drain_load) fetched_full <= 1'b0;
 
+      // Free one line, nullified first
       line_free.valid <= 1'b0;
-      if (drain_busy && drain_left) begin
+      if (null_left) begin
+        line_free.valid <= 1'b1;
+        line_free.line <= null_lines[null_next];
+        null_next <= null_next + 1'b1;
+      end else if (drain_free) begin
         line_free.valid <= 1'b1;
         line_free.line <= drain_lines[drain_next];
         drain_next <= drain_next + 1'b1;
@@ -436,6 +483,11 @@ module qps_ingress_store
         drain_cls <= fetched_cls;
         drain_credits <= fetched_credits;
       end
+
+      if (null_load) begin
+        null_next  <= flight_next;
+        null_count <= flight_count;
+      end
     end
   end
 
@@ -445,6 +497,7 @@ module qps_ingress_store
       closed_hdr  <= fetched_hdr;
       closed_port <= fetched_port;
     end
+    if (null_load) null_lines <= hdr_rd_rsp.lines.lines;
   end
 
   // Fast disposal, one entry per cycle
@@ -563,7 +616,7 @@ module qps_ingress_store
 
   // Status
   always_comb begin
-    empty = &free_map && slow_state == SLOW_IDLE && !fetched_full && !drain_busy;
+    empty = &free_map && slow_state == SLOW_IDLE && !fetched_full && !drain_busy && !null_left;
     for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
       entries_in_use[c] = '0;
       for (int unsigned e = CLASS_BASE[c]; e < CLASS_END[c]; e++)
@@ -572,6 +625,11 @@ module qps_ingress_store
   end
 
 `ifndef SYNTHESIS
+  // Show the ingress checks a nullified entry between its read and its capture
+  logic null_flight;
+
+  assign null_flight = slow_state == SLOW_WAIT && !flight_counted;
+
   for (genvar e = 0; e < NENT; e++) begin : g_check
     assert property (@(posedge clk) disable iff (!rst_n)
         (fast_q && fast_q_entry == QPS_ENTRY_W'(e)) |-> !free_map[e])
@@ -591,8 +649,14 @@ module qps_ingress_store
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fast_q && slow_grant && fast_q_entry == slow_cur))
   else $error("qps_ingress_store: entry disposed twice");
-  assert property (@(posedge clk) disable iff (!rst_n) slow_capture |-> !fetched_full)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slow_capture && flight_counted) |-> !fetched_full)
   else $error("qps_ingress_store: slow fetch captured over a held entry");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slow_capture && !flight_counted) |-> !null_left)
+  else $error("qps_ingress_store: nullified fetch captured over a busy drain");
+  assert property (@(posedge clk) disable iff (!rst_n) null_left |-> !drain_free)
+  else $error("qps_ingress_store: counted line freed ahead of a nullified one");
   assert property (@(posedge clk) disable iff (!rst_n)
       slow_state == SLOW_READ |-> arb_grant[DISPOSER])
   else $error("qps_ingress_store: slow disposal waited for the read port");
