@@ -84,9 +84,6 @@ module qps_ingress
     input logic malformed_close
 );
 
-  localparam int unsigned BEAT_DW = WIDTH / 32;
-  localparam int unsigned GAP_W = $clog2(CFG.rx_gap_limit + 1);
-  localparam int unsigned INDEX_W = 8;
   localparam int unsigned TOTAL_W = 12;
   localparam int unsigned TLP_DATA_W = 9;
   localparam int unsigned HDR_W = 8;
@@ -122,70 +119,6 @@ module qps_ingress
     logic [TOTAL_W-1:0]      expect_dw;
   } info_t;
 
-  // Decode helpers
-  function automatic logic type_legal(logic [2:0] fmt, logic [4:0] tlp_type);
-    if (fmt[2]) return 1'b0;
-    if (tlp_type[4:3] == 2'b10) return fmt[0];
-    case (tlp_type)
-      5'b00000: return 1'b1;
-      5'b00001: return !fmt[1];
-      5'b00010, 5'b00100, 5'b00101, 5'b01010, 5'b01011: return !fmt[0];
-      5'b01100, 5'b01101, 5'b01110: return fmt[1];
-      default: return 1'b0;
-    endcase
-  endfunction
-
-  function automatic logic header_malformed(logic [QPS_HDR_BITS-1:0] hdr, logic [2:0] mps_code);
-    logic [4:0] tlp_type;
-    logic [10:0] payload_dw;
-    logic [10:0] span_dw;
-    logic [10:0] max_dw;
-    logic [9:0] addr_dw;
-    logic [3:0] last_be;
-    logic [3:0] first_be;
-    logic bad;
-    tlp_type = qps_hdr_type(hdr);
-    payload_dw = qps_hdr_payload_dw(hdr);
-    span_dw = (qps_hdr_length(hdr) == '0) ? 11'd1024 : {1'b0, qps_hdr_length(hdr)};
-    case (mps_code)
-      3'd0: max_dw = 11'd32;
-      3'd1: max_dw = 11'd64;
-      default: max_dw = 11'd128;
-    endcase
-    addr_dw = qps_hdr_is_4dw(hdr) ? qps_hdr_dw(hdr, 3) [11:2] : qps_hdr_dw(hdr, 2) [11:2];
-    last_be = qps_hdr_dw(hdr, 1) [7:4];
-    first_be = qps_hdr_dw(hdr, 1) [3:0];
-    bad = payload_dw > max_dw;
-
-    // Check byte enables of memory requests
-    if (tlp_type == 5'b00000 || tlp_type == 5'b00001) begin
-      if (span_dw == 11'd1 && last_be != '0) bad = 1'b1;
-      if (span_dw != 11'd1 && (first_be == '0 || last_be == '0)) bad = 1'b1;
-    end
-    case (tlp_type)
-      5'b00000, 5'b00001, 5'b01100, 5'b01101, 5'b01110: begin
-        if ({1'b0, addr_dw} + span_dw > 11'd1024) bad = 1'b1;
-      end
-      default: ;
-    endcase
-    case (tlp_type)
-      5'b00010, 5'b00100, 5'b00101: begin
-        if (span_dw != 11'd1 || qps_hdr_tc(hdr) != '0 || last_be != '0) bad = 1'b1;
-      end
-      5'b01100, 5'b01101: begin
-        if (payload_dw != 11'd1 && payload_dw != 11'd2) bad = 1'b1;
-        if (payload_dw == 11'd2 && addr_dw[0]) bad = 1'b1;
-      end
-      5'b01110: begin
-        if (payload_dw != 11'd2 && payload_dw != 11'd4 && payload_dw != 11'd8) bad = 1'b1;
-        if (payload_dw == 11'd4 && addr_dw[0]) bad = 1'b1;
-        if (payload_dw == 11'd8 && addr_dw[1:0] != '0) bad = 1'b1;
-      end
-      default: ;
-    endcase
-    return bad;
-  endfunction
-
   // Credit manager outputs used by the receive checks
   logic [QPS_CLASSES-1:0][HDR_W-1:0] hdr_alloc;
   logic [QPS_CLASSES-1:0][DATA_W-1:0] data_alloc;
@@ -197,259 +130,49 @@ module qps_ingress
     else store_ready <= 1'b1;
   end
 
-  // Take beats, end TLPs that stall or are cut off
-  logic in_tlp;
-  logic discard;
-  logic [GAP_W-1:0] gap;
-  logic [INDEX_W-1:0] index;
-  logic accept;
-  logic take;
-  beat_t s0;
-  logic s0_contained;
-  logic [INDEX_W-1:0] s0_index;
+  // Receive stages 0 to 5
   logic closing;
-
-  // A TLP already open keeps its beats after fc_valid falls, because its outcome depends on how
-  // it ends. Only a sop needs fc_valid.
-  always_comb begin
-    accept = rx_valid && fc_valid;
-    take = rx_valid && (fc_valid || in_tlp || discard);
-    s0 = '0;
-    s0.dwords = rx_dwords;
-    s0_contained = contain_drop || closing;
-    s0_index = rx_sop ? '0 : index;
-    if (accept && rx_sop) begin
-      s0.valid = 1'b1;
-      s0.sop = 1'b1;
-      s0.eop = rx_eop;
-      s0.nullify = rx_eop && rx_nullify;
-    end else if (in_tlp) begin
-      if (!link_up) begin
-        s0.valid = 1'b1;
-        s0.eop = 1'b1;
-        s0.nullify = 1'b1;
-        s0.dwords = '0;
-      end else if (take) begin
-        s0.valid = 1'b1;
-        s0.eop = rx_eop;
-        s0.nullify = rx_eop && rx_nullify;
-        if (!rx_eop) s0.dwords = QPS_DWORDS_W'(BEAT_DW);
-      end else if (32'(gap) == CFG.rx_gap_limit) begin
-        s0.valid = 1'b1;
-        s0.eop = 1'b1;
-        s0.cut = 1'b1;
-        s0.dwords = '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_tlp <= 1'b0;
-      discard <= 1'b0;
-      gap <= '0;
-      index <= '0;
-    end else begin
-      if (s0.valid) begin
-        in_tlp <= !s0.eop;
-        discard <= s0.eop && !(take && rx_eop);
-        gap <= '0;
-        if (index != '1 || s0.sop) index <= s0_index + 1'b1;
-      end else if (in_tlp) begin
-        gap <= gap + 1'b1;
-      end else if (take && discard && rx_eop) begin
-        discard <= 1'b0;
-      end
-    end
-  end
-
-  // Stage 1: receive register
-  beat_t s1;
-  logic s1_contained;
-  logic [INDEX_W-1:0] s1_index;
-  logic [WIDTH-1:0] s1_data;
-  logic [WIDTH-1:0] s2_data;
-  logic [WIDTH-1:0] s3_data;
-  logic [WIDTH-1:0] s4_data;
-  logic [WIDTH-1:0] s5_data;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1 <= '0;
-      s1_contained <= 1'b0;
-      s1_index <= '0;
-    end else begin
-      s1 <= s0;
-      s1_contained <= s0_contained;
-      s1_index <= s0_index;
-    end
-  end
-
-  // Stage 2: header decode
-  info_t decode;
-  logic [TOTAL_W-1:0] decode_dw;
-
-  always_comb begin
-    logic [QPS_HDR_BITS-1:0] hdr;
-    logic [10:0] payload_dw;
-    hdr = s1_data[QPS_HDR_BITS-1:0];
-    if (!qps_hdr_is_4dw(hdr)) hdr[127:96] = '0;
-    if (s1.eop) begin
-      for (int unsigned i = 0; i < 4; i++) if (QPS_DWORDS_W'(i) >= s1.dwords) hdr[32*i+:32] = '0;
-    end
-    payload_dw = qps_hdr_payload_dw(hdr);
-    decode.hdr = hdr;
-    decode.cls = qps_hdr_class(hdr);
-    decode.credits = TLP_DATA_W'((payload_dw + 11'd3) >> 2);
-    decode.lines = qps_payload_lines(payload_dw, qps_hdr_td(hdr));
-    decode.inline_dw = qps_hdr_is_4dw(hdr) ? s1_data[128+:32] : s1_data[96+:32];
-    decode.hdr_4dw = qps_hdr_is_4dw(hdr);
-    decode.has_data = qps_hdr_has_data(hdr);
-    decode.digest = qps_hdr_td(hdr);
-    decode.poisoned = qps_hdr_ep(hdr) && qps_hdr_has_data(hdr);
-    decode.type_bad = !type_legal(qps_hdr_fmt(hdr), qps_hdr_type(hdr));
-    decode.malformed = header_malformed(hdr, snap[PORT].max_payload);
-    decode.contained = s1_contained || closing;
-    decode.overflow = 1'b0;
-    decode.expect_dw = (qps_hdr_is_4dw(hdr) ? TOTAL_W'(4) : TOTAL_W'(3)) + TOTAL_W'(payload_dw) +
-        TOTAL_W'(qps_hdr_td(hdr));
-    decode_dw = TOTAL_W'(s1_index) * TOTAL_W'(BEAT_DW) + TOTAL_W'(s1.dwords);
-  end
-
-  beat_t s2;
-  info_t info2;
-  logic [TOTAL_W-1:0] s2_dw;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2 <= '0;
-      s2_dw <= '0;
-    end else begin
-      s2 <= s1;
-      s2_dw <= decode_dw;
-    end
-  end
-
-  // Header copies, loaded at sop and read only with a valid beat
-  always_ff @(posedge clk) begin
-    if (s1.valid && s1.sop) info2 <= decode;
-  end
-
-  // Routing request
-  always_comb begin
-    route_req = '0;
-    route_req.valid = s2.valid && s2.sop;
-    route_req.hdr = info2.hdr;
-  end
-
-  // Stage 3: credit check and count
-  beat_t s3;
-  info_t info3;
-  logic [TOTAL_W-1:0] s3_dw;
-  qps_class_e cur3_cls;
-  logic [TLP_DATA_W-1:0] cur3_credits;
-  logic [TOTAL_W-1:0] cur3_expect;
+  logic count3;
   qps_class_e sel_cls;
   logic [TLP_DATA_W-1:0] sel_credits;
-  logic [TOTAL_W-1:0] sel_expect;
-  logic [QPS_CLASSES-1:0][HDR_W-1:0] hdr_recv;
-  logic [QPS_CLASSES-1:0][DATA_W-1:0] data_recv;
-  logic over3;
-  logic count3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s3 <= '0;
-      s3_dw <= '0;
-    end else begin
-      s3 <= s2;
-      s3_dw <= s2_dw;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2.valid && s2.sop) begin
-      info3 <= info2;
-      info3.contained <= info2.contained || closing;
-    end
-  end
-
-  always_comb begin
-    logic [ HDR_W-1:0] hdr_left;
-    logic [DATA_W-1:0] data_left;
-    sel_cls = s3.sop ? info3.cls : cur3_cls;
-    sel_credits = s3.sop ? info3.credits : cur3_credits;
-    sel_expect = s3.sop ? info3.expect_dw : cur3_expect;
-    hdr_left = hdr_alloc[sel_cls] - hdr_recv[sel_cls] - HDR_W'(1);
-    data_left = data_alloc[sel_cls] - data_recv[sel_cls] - DATA_W'(sel_credits);
-    over3 = hdr_left[HDR_W-1] || data_left[DATA_W-1];
-    count3 = s3.valid && s3.eop && !s3.nullify;
-  end
-
-  beat_t s4;
-  info_t info4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s4 <= '0;
-      cur3_cls <= QPS_CLS_P;
-      cur3_credits <= '0;
-      cur3_expect <= '0;
-      hdr_recv <= '0;
-      data_recv <= '0;
-    end else begin
-      s4 <= s3;
-      s4.length_bad <= s3.eop && !s3.cut && !s3.nullify && s3_dw != sel_expect;
-      if (s3.valid && s3.sop) begin
-        cur3_cls <= info3.cls;
-        cur3_credits <= info3.credits;
-        cur3_expect <= info3.expect_dw;
-      end
-      for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
-        if (!fc_valid) begin
-          hdr_recv[c]  <= '0;
-          data_recv[c] <= '0;
-        end else if (count3 && sel_cls == qps_class_e'(c)) begin
-          hdr_recv[c]  <= hdr_recv[c] + 1'b1;
-          data_recv[c] <= data_recv[c] + DATA_W'(sel_credits);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s3.valid && s3.sop) begin
-      info4 <= info3;
-      info4.overflow <= over3;
-      info4.contained <= info3.contained || closing;
-    end
-  end
-
-  // Stage 5: routing result, store, pack and tail
   beat_t s5;
   info_t info5;
+  logic [WIDTH-1:0] s5_data;
+  logic nullify_ahead;
+  logic rx_busy;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s5 <= '0;
-    else s5 <= s4;
-  end
-
-  always_ff @(posedge clk) begin
-    if (s4.valid && s4.sop) begin
-      info5 <= info4;
-      info5.contained <= info4.contained || closing;
-    end
-  end
-
-  // Carry beat data beside the stage valids
-  // Data flops have no reset; every reader qualifies them with the stage valid.
-  always_ff @(posedge clk) begin
-    if (s0.valid) s1_data <= rx_data;
-    if (s1.valid) s2_data <= s1_data;
-    if (s2.valid) s3_data <= s2_data;
-    if (s3.valid) s4_data <= s3_data;
-    if (s4.valid) s5_data <= s4_data;
-  end
+  qps_ingress_rx #(
+      .CFG(CFG),
+      .PORT(PORT),
+      .route_req_t(route_req_t),
+      .beat_t(beat_t),
+      .info_t(info_t)
+  ) u_rx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_valid(rx_valid),
+      .rx_sop(rx_sop),
+      .rx_eop(rx_eop),
+      .rx_nullify(rx_nullify),
+      .rx_data(rx_data),
+      .rx_dwords(rx_dwords),
+      .link_up(link_up),
+      .fc_valid(fc_valid),
+      .contain_drop(contain_drop),
+      .closing(closing),
+      .max_payload(snap[PORT].max_payload),
+      .hdr_alloc(hdr_alloc),
+      .data_alloc(data_alloc),
+      .count_valid(count3),
+      .count_cls(sel_cls),
+      .count_data(sel_credits),
+      .route_req(route_req),
+      .beat5(s5),
+      .info5(info5),
+      .data5(s5_data),
+      .nullify_ahead(nullify_ahead),
+      .busy(rx_busy)
+  );
 
   typedef struct packed {
     logic        stored;
@@ -487,28 +210,6 @@ module qps_ingress
   end
 
   assign contain_late = contain_delay[3];
-
-  // Find a nullified eop already in the pipeline behind the sop in stage 5
-  logic nullify_ahead;
-
-  always_comb begin
-    logic found;
-    found = s5.eop;
-    nullify_ahead = s5.eop && s5.nullify;
-    if (!found && s4.valid && s4.eop) begin
-      found = 1'b1;
-      nullify_ahead = s4.nullify;
-    end
-    if (!found && s3.valid && s3.eop) begin
-      found = 1'b1;
-      nullify_ahead = s3.nullify;
-    end
-    if (!found && s2.valid && s2.eop) begin
-      found = 1'b1;
-      nullify_ahead = s2.nullify;
-    end
-    if (!found && s1.valid && s1.eop) nullify_ahead = s1.nullify;
-  end
 
   // Store nothing for a TLP already known to be dropped or nullified, so it takes no entry
   always_comb begin
@@ -929,7 +630,7 @@ module qps_ingress
     if (!rst_n) quiescent <= 1'b0;
     else
       quiescent <= store_ready && store_empty && track_empty && pack_empty && lines_out == '0
-          && !in_tlp && !closing && !s1.valid && !s2.valid && !s3.valid && !s4.valid && !s5.valid;
+          && !rx_busy && !closing;
   end
 
 `ifndef SYNTHESIS
@@ -966,13 +667,124 @@ module qps_ingress
     else $error("qps_ingress: class %0d holds more entries than credits in use plus spares", c);
   end
 
-  // Framing from the DLL
-  assert property (@(posedge clk) disable iff (!rst_n) (accept && rx_sop) |-> !in_tlp)
-  else $error("qps_ingress: sop inside a TLP");
-  assert property (@(posedge clk) disable iff (!rst_n) (accept && !rx_sop) |-> (in_tlp || discard))
-  else $error("qps_ingress: beat outside a TLP");
-  assert property (@(posedge clk) disable iff (!rst_n) rx_nullify |-> !rx_valid || rx_eop)
-  else $error("qps_ingress: nullify without eop");
+  // Stamp each TLP with the cycle of its sop on the receive port, five cycles before stage 5
+  localparam int unsigned NENT = qps_port_entries(CFG, PORT);
+  localparam int unsigned ENTRY_ADDR_W = $clog2(NENT);
+  localparam int unsigned RX_STAGES = 5;
+  localparam int unsigned ENQUEUE_BOUND = 32;
+  localparam int unsigned NULLIFY_FREE_BOUND = 17;
+
+  int unsigned cycle;
+  int unsigned enq_stamp[NENT];
+  int unsigned enq_peak;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) enq_stamp[ENTRY_ADDR_W'(alloc_entry)] <= cycle - RX_STAGES;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) enq_peak <= 0;
+    else if (enq.valid && cycle - enq_stamp[ENTRY_ADDR_W'(enq.token.entry)] > enq_peak)
+      enq_peak <= cycle - enq_stamp[ENTRY_ADDR_W'(enq.token.entry)];
+  end
+
+  // Tokens reach the order queues within the bound of the specification
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enq.valid |-> cycle - enq_stamp[ENTRY_ADDR_W'(enq.token.entry)] <= ENQUEUE_BOUND)
+  else
+    $error(
+        "qps_ingress: token of entry %0d queued %0d cycles after its sop",
+        enq.token.entry,
+        cycle - enq_stamp[ENTRY_ADDR_W'(enq.token.entry)]
+    );
+
+  // Follow every nullified entry from its eop in stage 5 until the store frees it. The age does
+  // not count cycles in which a line of the port waits in the buffer skid before the entry's tail
+  // is final, because that wait belongs to the skid bound of the buffer.
+  logic null_tail;
+  logic [1:0] line_offered;
+  logic line_late;
+  logic [QPS_ENTRY_W-1:0] null_entry;
+  logic [NENT-1:0] null_held;
+  int unsigned null_age[NENT];
+  int unsigned null_lines[NENT];
+  int unsigned uncounted_lines;
+  int unsigned uncounted_peak;
+  int unsigned null_free_peak;
+
+  assign null_tail = tail_stored && tail_state == QPS_TAIL_NULLIFIED;
+  assign null_entry = s5.sop ? alloc_entry : hdr_wr_entry;
+  // Count the lines offered in the last two cycles, which the buffer reports without a wait
+  assign line_late = lines_out > 4'(line_offered[0]) + 4'(line_offered[1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) line_offered <= '0;
+    else line_offered <= {line_offered[0], line_wr.valid};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      null_held <= '0;
+      uncounted_peak <= 0;
+      null_free_peak <= 0;
+    end else begin
+      for (int unsigned e = 0; e < NENT; e++) begin
+        if (null_tail && 32'(null_entry) == e) begin
+          null_held[e] <= 1'b1;
+          null_age[e] <= 1;
+          null_lines[e] <= 32'(tlp5.packs ? tail_lines : '0);
+        end else if (null_held[e] && u_store.free_map[e]) begin
+          null_held[e] <= 1'b0;
+          if (null_age[e] - 1 > null_free_peak) null_free_peak <= null_age[e] - 1;
+        end else if (!(line_late && !u_store.tail_done[e])) begin
+          null_age[e] <= null_age[e] + 1;
+        end
+      end
+      if (uncounted_lines > uncounted_peak) uncounted_peak <= uncounted_lines;
+    end
+  end
+
+  // Count lines of nullified TLPs not yet freed. Lines that a reader freed count until its release.
+  always_comb begin
+    uncounted_lines = 32'(u_store.null_remaining);
+    if (u_store.null_flight)
+      uncounted_lines += 32'(u_store.flight_count - u_store.flight_next);
+    for (int unsigned e = 0; e < NENT; e++) begin
+      if (null_held[e] && !u_store.free_map[e] && null_lines[e] > 32'(u_store.freed[e]))
+        uncounted_lines += null_lines[e] - 32'(u_store.freed[e]);
+    end
+  end
+
+  for (genvar e = 0; e < NENT; e++) begin : g_nullified
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (null_held[e] && !u_store.free_map[e]) |-> null_age[e] <= NULLIFY_FREE_BOUND)
+    else $error("qps_ingress: nullified entry %0d held %0d cycles after its eop", e, null_age[e]);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uncounted_lines <= qps_nullify_reserve(CFG, PORT))
+  else
+    $error(
+        "qps_ingress: %0d lines of nullified TLPs held against a reserve of %0d",
+        uncounted_lines,
+        qps_nullify_reserve(CFG, PORT)
+    );
+
+  final
+    $display(
+        "qps_ingress: port %0d: tokens queued up to %0d cycles after sop, nullified entries freed up to %0d cycles after eop, up to %0d lines of nullified TLPs (reserve %0d)",
+        PORT,
+        enq_peak,
+        null_free_peak,
+        uncounted_peak,
+        qps_nullify_reserve(CFG, PORT)
+    );
+
   assert property (@(posedge clk) disable iff (!rst_n) lines_out <= 4'd12)
   else $error("qps_ingress: too many lines waiting for the buffer");
 `endif

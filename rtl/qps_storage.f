@@ -22,6 +22,7 @@ rtl/qps_order_queue.sv
 rtl/qps_tlp_gen.sv
 rtl/qps_tlp_gen_store.sv
 rtl/qps_route.sv
+rtl/qps_ingress_rx.sv
 rtl/qps_ingress.sv
 rtl/qps_buffer.sv
 rtl/qps_egress.sv

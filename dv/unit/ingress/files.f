@@ -7,6 +7,7 @@ rtl/qps_ingress_credit.sv
 rtl/qps_ingress_store.sv
 rtl/qps_ingress_pack.sv
 rtl/qps_ingress_track.sv
+rtl/qps_ingress_rx.sv
 rtl/qps_ingress.sv
 dv/sva/qps_ingress_credit_props.sv
 dv/sva/qps_ingress_credit_bind.sv
