@@ -114,8 +114,10 @@ state). The store counts releases against the readers of the entry. When the
 last reader has released and the tail is final, the store frees the entry at
 once if no lines remain and no PORT_CLOSED record is due. Otherwise it reads
 the entry, frees it, and then frees the remaining lines at one per cycle and
-writes the record. The credits of a counted TLP are returned after that. A store can take a release from
-every reader in one cycle.
+writes the record. The lines of a nullified TLP take the free port ahead of
+those of a counted one (see Ingress). The credits of a counted TLP are
+returned after its lines. A store can take a release from every reader in one
+cycle.
 
 A request answered by the switch has the generator as its only reader. The
 generator releases the request entry when the egress has released the
@@ -242,13 +244,23 @@ is down. The containment unit ignores a stall whose last counted cycle had
 Ingress
 -------
 
-Each ingress is a five-stage pipeline. Stage 1 registers the receive beat,
-stage 2 decodes the header and issues ``route_req``, stage 3 checks and counts
-credits, and stage 5 meets the routing answer ``QPS_ROUTE_LAT`` cycles after
-the request. In stage 5 the ingress takes a header store entry, enqueues the
-token through ``qps_ingress_track``, and hands the payload to
+Each ingress is a five-stage pipeline. ``qps_ingress_rx`` holds stages 0 to
+4: stage 1 registers the receive beat, stage 2 decodes the header and issues
+``route_req``, and stage 3 checks and counts credits. It hands the beat, the
+decoded header and a flag for a nullified eop already behind the sop to
+stage 5 in ``qps_ingress``, which meets the routing answer ``QPS_ROUTE_LAT``
+cycles after the request. A beat reaches stage 5 exactly five cycles after it
+was on the receive port. In stage 5 the ingress takes a header store entry,
+enqueues the token through ``qps_ingress_track``, and hands the payload to
 ``qps_ingress_pack``, which realigns it past the header and offers whole lines
 to the buffer, at most one per cycle.
+
+The token of a stored TLP is enqueued when the TLP is the oldest in the tail
+queue of ``qps_ingress_track``, so it waits while an older TLP still has lines
+in the buffer's skid. Without such a wait it is queued 6 cycles after its sop
+was on the receive port. The ingress asserts the 32-cycle upper bound of the
+specification (Stale TLPs) for every token, and it prints the largest delay
+seen at the end of each run.
 
 A TLP whose nullified eop is already in stages 1 to 5 when its sop reaches
 stage 5 takes no entry and no line, because it would hold an entry beyond the
@@ -256,56 +268,125 @@ credits until its disposal. A nullified TLP of up to five beats without
 gaps is therefore never stored.
 
 A longer nullified TLP holds its entry only until the store has read the
-entry's line list. The slow disposal has two stages. The fetch stage picks a
-ready entry, reads it, frees the entry and captures the line list, and the
-drain stage frees the remaining lines at one per cycle and then returns the
-credits. The fetch takes an uncounted entry (one with a nullified tail) ahead
-of the counted ones, and otherwise the lowest ready entry. Its read wins the
+entry's line list. The slow disposal has a fetch stage and two drains. The
+fetch stage picks a ready entry, reads it, frees the entry and captures the
+line list. It takes an uncounted entry (one with a nullified tail) ahead of
+the counted ones, and otherwise the lowest ready entry. Its read wins the
 read port in the cycle it asks, so every fetch takes exactly four cycles:
 the pick, the read and the two cycles of read latency, with the capture in
 the last. The entry is freed in the cycle of its read, because the read data
 and the entry state that the disposal needs are held from then on, so a new
-TLP can take the entry while the read is still in flight. The fetch of the
-next entry overlaps the line frees of the last one.
+TLP can take the entry while the read is still in flight.
+
+A captured counted entry waits in a hold register for the counted drain,
+which frees its remaining lines at one per cycle, writes its PORT_CLOSED
+record and then returns its credits. A captured uncounted entry goes straight
+to the nullified drain. The nullified drain has strict priority on the line
+free port, and the counted drain gives way between two lines, so a closing
+or stale drain that hands back hundreds of lines never delays a nullified
+TLP. The fetch picks a counted entry only while the hold register is free or
+about to be emptied, and an uncounted entry only while the nullified drain has
+at most three lines left, which it frees before the capture. The fetch
+therefore never waits with an entry in hand.
 
 Spare entries
 ~~~~~~~~~~~~~
 
-Each class has two entries beyond its header credits. A TLP within credits
-gets an entry at its sop in stage 5 as long as the uncounted entries held are
-at most two, plus one for each counted TLP in the fetch and drain stages,
-because such a TLP has given back its entry but not yet its credit.
+Each class has ``QPS_SPARE_ENTRIES`` (3) entries beyond its header credits,
+for nullified TLPs, which take no credit. A TLP within credits gets an entry at
+its sop in stage 5 when no more than three uncounted entries are held, plus
+one for each counted TLP in the disposal stages, because such a TLP has given
+back its entry but not yet its credit.
 
-The worst case is a partner that holds every header credit of the class but
-one, sends nullified TLPs of six beats back to back, and then a TLP on its
-last credit. At that sop the third nullified TLP back ended 13 cycles
-earlier, so the store must free its entry within 12 cycles of its eop in
-stage 5. The tail becomes final 4 or 5 cycles after the eop, when the last
-line write has been reported. A taken-back entry is freed 3 cycles after that
-(the take-back answer, the pick and the read), so 7 or 8 cycles after the
-eop. An entry that an egress has started is ready only when the egress has
-released it, which takes 3 to 6 cycles more, and a fetch in progress can
-delay any pick by 3 cycles.
+The spare count follows from the free latency of a nullified entry, counted
+from its eop in stage 5 to the read that frees it. The worst case is an entry
+that an egress has started before its tail.
 
-The drain never holds back the fetch in such a run. An x8 TLP leaves at most
-one line per beat to free and an x4 TLP one line per two beats, so the drain
-has freed a TLP's lines before the next nullified TLP is ready. A counted
-entry delays an uncounted one by at most the fetch in progress, and a counted
-TLP that waits in the fetch or drain stage has freed its entry.
+.. list-table::
+   :header-rows: 1
+   :widths: 60 15
 
-The bound therefore holds for taken-back runs, which are freed within 11
-cycles even behind a fetch in progress. An entry that an egress has started
-can take up to 17 cycles, which exceeds the 12 cycles of a six-beat run and
-the 14 cycles of a seven-beat run. The egress learns a nullified tail from
-its header read when the read is granted after the cycle in which the tail
-became final, and a delivery in the same cycle delays its release by one
-cycle. These runs are in the top-level test ``nullify_spares`` with every
-posted credit but one held and reader traffic on the same store (see the
-known issues of the README). Its accelerator round of seven-beat writes
-from port 0 toward port 2 beside single-beat peer writes from port 1 ran out
-of entries while a slow disposal freed its entry only at the capture, two
-cycles after the read. It passes with the entry freed at the read, but the
-bound is not proved for started entries.
+   * - Step
+     - Cycles
+   * - Tail final (last line reported after the eop)
+     - 5
+   * - Egress release after the final state, including a delivery in the same cycle
+     - 6
+   * - Release registered in the store, entry ready
+     - 1
+   * - Fetch of another entry in progress
+     - 3
+   * - Pick and read
+     - 2
+   * - Free latency bound
+     - 17
+
+An entry that is taken back is ready 3 cycles after its tail and is freed
+within 11 cycles. Drains do not lengthen the bound, because neither the hold
+register nor the counted drain can hold back an uncounted pick. The
+nullified drain can, when the previous nullified TLP still has more than three
+lines to free, but that TLP was picked at least four cycles earlier and its
+port needs at least as many beats as lines to send the next one.
+
+With the bound of 17 cycles, the worst case is a partner that holds every
+header credit of a class but one, sends nullified TLPs of six beats back to
+back, and then a TLP on its last credit. At that sop in stage 5 the nullified
+TLPs ended 1, 7, 13 and 19 cycles earlier. The first three can still hold
+their entries, and the fourth has been freed, so three spares suffice. A
+seven-beat run leaves at most three in the same way. A longer free latency
+would need a fourth spare, and the token FIFOs and the generator's request
+slots (``QPS_NP_SLOTS_MAX``) grow with the spares.
+
+The bound is asserted for every nullified entry in every run: the ingress
+fails if an entry is still held 18 cycles after its eop. The count leaves out
+the cycles in which a line of the port waits in the buffer skid beyond its
+two nominal cycles while the entry's tail is not yet final, because the tail
+cannot become final before its last line is reported. The argument above
+assumes an egress that reads the header right after its pick and releases a
+bad tail at once. A skid wait lengthens the real free latency by its own
+length, so in the storage build, where a line can wait several cycles (see
+Skid bound), the three spares hold only while the nullified TLPs' lines are
+not held in the skid. This is listed among the known weaknesses.
+
+Nullify reserve
+~~~~~~~~~~~~~~~
+
+The lines of a nullified TLP are uncounted from its eop until they are
+freed, because the partner sends new TLPs on the credits that the nullified
+one gave back. Each ingress keeps a reserve of lines for them outside the
+reservations, taken from the shared pool (``nullify_reserve_x8`` and
+``nullify_reserve_x4``, returned by ``qps_nullify_reserve``).
+
+A nullified TLP with L lines holds all of them until three cycles after its
+read, that is B + 3 cycles after its eop at the latest (B is the free
+latency bound of 17 cycles), and then frees one per cycle. For TLPs of b
+beats back to back, the lines held at any cycle are at most the sum over k
+of min(L, B + 3 + L - k b). On an x8 port a beat carries at most one line,
+so L <= b and the sum is at most B + 3 + b, which is 29 lines for TLPs of
+nine beats. On an x4 port the largest sum over every TLP size is 18 lines,
+for TLPs of 17 beats and nine lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port width
+     - Worst TLP size
+     - Uncounted lines
+     - Reserve
+   * - x8
+     - 9 beats, 9 lines
+     - 29
+     - 29
+   * - x4
+     - 17 beats, 9 lines
+     - 18
+     - 18
+
+The ingress asserts in every run that its uncounted lines stay within its
+reserve, and it prints the largest count at the end of each run. The count
+takes the lines of a nullified entry from its eop and removes the lines that
+a reader freed only when that reader releases the entry, so it never
+undercounts.
 
 Containment on a receive trigger
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -520,11 +601,12 @@ bits of every unit.
      - 15,963 bits
      - 15,615 bits
      - A FIFO per source and class holds one token for each header-store
-       entry of that class of the source (its header credits plus the two
+       entry of that class of the source (its header credits plus the three
        spares), because every TLP a source holds can be queued toward one
        egress at once, and a full FIFO would have to stall the source's
        ingress. The figures are the flip-flop bits of the path queues that
-       ``make synth`` printed for the RTL before INTx consumption was added.
+       ``make synth`` printed for the RTL with two spares, before INTx
+       consumption was added. ``make synth`` has not been run with three.
 
 Egress data path
 ----------------
