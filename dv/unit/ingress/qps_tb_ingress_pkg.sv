@@ -158,6 +158,7 @@ package qps_tb_ingress_pkg;
     int seen_takeback;
     int seen_taken;
     int seen_abandon;
+    int seen_drained;
     int seen_shared;
     int seen_live_read;
     int seen_ingress_free;
@@ -182,6 +183,10 @@ package qps_tb_ingress_pkg;
     int consumed_data[3];
     bit force_forward;
     bit hold_readers;
+    int route_egress;
+    bit hold_egress[QPS_MAX_PORTS];
+    int drain_budget[QPS_MAX_PORTS];
+    bit prompt_readers;
     int last_read_id[QPS_MAX_SRC];
     qps_route_rsp_t route_pipe[QPS_ROUTE_LAT];
 
@@ -229,6 +234,7 @@ package qps_tb_ingress_pkg;
     tlp_c rtlp[QPS_MAX_SRC];
     int rabandon_at[QPS_MAX_SRC];
     bit rabandoned[QPS_MAX_SRC];
+    bit rdrain[QPS_MAX_SRC];
     int rfreed[QPS_MAX_SRC];
     bit rwatch[QPS_MAX_SRC];
     int answer_entry[$];
@@ -548,6 +554,10 @@ package qps_tb_ingress_pkg;
       rsp.target = QPS_TGT_EGRESS;
       rsp.bridge = QPS_PORT_W'(urange(0, nports - 1));
       rsp.egress_mask[reach[urange(0, reach.size()-1)]] = 1'b1;
+      if (route_egress >= 0) begin
+        rsp.egress_mask = '0;
+        rsp.egress_mask[route_egress] = 1'b1;
+      end
       if (force_forward) return rsp;
       r = int'(urange(0, 99));
       if (t.is_cfg) begin
@@ -866,6 +876,12 @@ package qps_tb_ingress_pkg;
         for (int c = 0; c < 3; c++) newest_entry[k][c] = -1;
       end
       for (int r = 0; r < nsrc; r++) rstate[r] = R_IDLE;
+      route_egress = -1;
+      prompt_readers = 1'b0;
+      for (int k = 0; k < QPS_MAX_PORTS; k++) begin
+        hold_egress[k]  = 1'b0;
+        drain_budget[k] = 0;
+      end
       answer_entry.delete();
       answer_cfg.delete();
       answer_req.delete();
@@ -1004,13 +1020,25 @@ package qps_tb_ingress_pkg;
         end
       end
 
-      // Readers pick and take-back requests meet in the same cycle; picks come first
+      // Readers pick and take-back requests meet in the same cycle; picks come first. A reader asks
+      // for the header within a cycle of its pick, as an egress does, because the free bound of a
+      // nullified entry counts on it. A draining reader picks at once and hands its TLP back
+      // unread, as a closing egress does.
       for (int k = 0; k < nports; k++) begin
-        if (rstate[k] == R_IDLE && egress_q[k].size() > 0 && !hold_readers && chance(40)) begin
+        if (rstate[k] == R_IDLE && egress_q[k].size() > 0 && drain_budget[k] > 0) begin
           egress_q[k][0].picked = 1'b1;
           rtok[k] = egress_q[k][0];
           rstate[k] = R_DELAY;
-          rdelay[k] = int'(urange(0, 4));
+          rdelay[k] = 0;
+          rdrain[k] = 1'b1;
+          drain_budget[k]--;
+        end else if (rstate[k] == R_IDLE && egress_q[k].size() > 0 && !hold_readers
+            && !hold_egress[k] && (prompt_readers || chance(40))) begin
+          egress_q[k][0].picked = 1'b1;
+          rtok[k] = egress_q[k][0];
+          rstate[k] = R_DELAY;
+          rdelay[k] = prompt_readers ? 0 : int'(urange(0, 1));
+          rdrain[k] = 1'b0;
         end
       end
 
@@ -1111,7 +1139,8 @@ package qps_tb_ingress_pkg;
             rabandoned[r] = 1'b1;
             rstate[r] = R_END;
           end else if (rfinal[r]) begin
-            if (rdelay[r] > 0) rdelay[r]--;
+            // Release a bad tail at once, as an egress does
+            if (rdelay[r] > 0 && rtail[r] == QPS_TAIL_GOOD) rdelay[r]--;
             else rstate[r] = R_END;
           end
         end
@@ -1154,10 +1183,11 @@ package qps_tb_ingress_pkg;
           seen_live_read++;
         end
         if (r != gen && rtok[r].token.shared) seen_shared++;
-        rabandon_at[r] = (r != gen && !rfinal[r] && chance(10)) ? int'(urange(0, 3)) : -1;
+        rabandon_at[r] = (r != gen && !rfinal[r] && chance(10) && !prompt_readers) ?
+            int'(urange(0, 3)) : -1;
       end
       rstate[r] = (t == null) ? R_END : R_RUN;
-      rdelay[r] = int'(urange(0, 5));
+      rdelay[r] = (prompt_readers || rdrain[r]) ? 0 : int'(urange(0, 5));
     endfunction
 
     function void watch_live(int r, qps_live_t live);
@@ -1212,21 +1242,28 @@ package qps_tb_ingress_pkg;
         end else if (rfinal[r]) begin
           check(rtail[r] == t.tail, $sformatf(
                 "tail of TLP %0d: %0d, expected %0d", t.id, rtail[r], t.tail));
-          if (rtail[r] == QPS_TAIL_GOOD) begin
+          if (rtail[r] == QPS_TAIL_GOOD && !rdrain[r]) begin
             check_payload(t, rcount[r], rlines[r], $sformatf("egress %0d", r));
             t.deliveries++;
           end
         end
         if (rfinal[r] && rtail[r] == QPS_TAIL_NULLIFIED) seen_nullified_tail++;
+
+        // Hand a drained TLP back with no line freed
+        if (rdrain[r]) begin
+          seen_drained++;
+          rabandoned[r] = 1'b1;
+        end
         if (rabandoned[r]) begin
           seen_abandon++;
           t.abandoned = 1'b1;
           t.abandons++;
         end
-        if (!rtok[r].token.shared) begin
+        if (!rtok[r].token.shared && !rdrain[r]) begin
           freed = rabandoned[r] ? int'(urange(0, rcount[r])) : int'(urange(0, rcount[r]));
           for (int i = 0; i < freed; i++) free_line(int'(rlines[r][i]), "egress");
         end
+        rdrain[r] = 1'b0;
         for (int i = 0; i < egress_q[r].size(); i++) begin
           if (egress_q[r][i].picked && egress_q[r][i].entry == rtok[r].entry) begin
             egress_q[r].delete(i);
