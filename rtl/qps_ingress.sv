@@ -672,7 +672,7 @@ module qps_ingress
   localparam int unsigned ENTRY_ADDR_W = $clog2(NENT);
   localparam int unsigned RX_STAGES = 5;
   localparam int unsigned ENQUEUE_BOUND = 32;
-  localparam int unsigned NULLIFY_FREE_BOUND = 17;
+  localparam int unsigned NULLIFY_FREE_BOUND = 18;
 
   int unsigned cycle;
   int unsigned enq_stamp[NENT];
@@ -751,9 +751,7 @@ module qps_ingress
 
   // Count lines of nullified TLPs not yet freed. Lines that a reader freed count until its release.
   always_comb begin
-    uncounted_lines = 32'(u_store.null_remaining);
-    if (u_store.null_flight)
-      uncounted_lines += 32'(u_store.flight_count - u_store.flight_next);
+    uncounted_lines = 32'(u_store.null_remaining) + 32'(u_store.null_flight_lines);
     for (int unsigned e = 0; e < NENT; e++) begin
       if (null_held[e] && !u_store.free_map[e] && null_lines[e] > 32'(u_store.freed[e]))
         uncounted_lines += null_lines[e] - 32'(u_store.freed[e]);

@@ -295,7 +295,8 @@ module qps_ingress_store
     end else begin
       read_p1 <= read_go;
       reader_p1 <= read_reader;
-      final_p1 <= tail_done[ADDR_W'(read_entry)];
+      // The disposer reads only entries with a final tail, whose state it has already cleared
+      final_p1 <= tail_done[ADDR_W'(read_entry)] || arb_grant[DISPOSER];
       rsp_valid <= read_p1 && 32'(reader_p1) != DISPOSER;
       rsp_reader <= reader_p1;
       rsp_final <= final_p1;
@@ -321,10 +322,10 @@ module qps_ingress_store
   end
 
   // Slow disposal, fetch stage: read the entry and capture what its disposal needs
-  // The entry is freed in the cycle of its read, since the RAM data and the entry state are held
-  // from then on, and its credits are returned by the drain stage. A run of nullified TLPs
-  // therefore holds entries only until they are read, and the fetch of the next entry overlaps
-  // the line frees of the last one.
+  // The entry is freed at its pick. A new TLP can take it in the next cycle at the earliest, and
+  // the read and the copy of the entry state happen in that cycle, before the take or the header
+  // RAM write of the new TLP lands. A run of nullified TLPs therefore holds entries only until
+  // they are picked, and the fetch of the next entry overlaps the line frees of the last one.
   logic slow_grant;
   logic slow_capture;
   logic [QPS_PORT_W-1:0] abandon_port[NENT];
@@ -373,7 +374,7 @@ module qps_ingress_store
     end
   end
 
-  // Copy the entry state at the read, because the entry is free from the next cycle
+  // Copy the entry state at the read, before a new TLP can have changed it
   always_ff @(posedge clk) begin
     if (slow_grant) begin
       flight_next <= freed[ADDR_W'(slow_cur)];
@@ -604,7 +605,7 @@ module qps_ingress_store
               || (slow_pick && slow_entry == QPS_ENTRY_W'(e)))
             disposing[e] <= 1'b1;
           if ((fast_q && fast_q_entry == QPS_ENTRY_W'(e))
-              || (slow_grant && slow_cur == QPS_ENTRY_W'(e))) begin
+              || (slow_pick && slow_entry == QPS_ENTRY_W'(e))) begin
             free_map[e]  <= 1'b1;
             tail_done[e] <= 1'b0;
             disposing[e] <= 1'b0;
@@ -625,10 +626,15 @@ module qps_ingress_store
   end
 
 `ifndef SYNTHESIS
-  // Show the ingress checks a nullified entry between its read and its capture
-  logic null_flight;
+  // Show the ingress checks the lines of a nullified entry between its pick and its capture
+  logic [QPS_LCOUNT_W-1:0] null_flight_lines;
 
-  assign null_flight = slow_state == SLOW_WAIT && !flight_counted;
+  always_comb begin
+    null_flight_lines = '0;
+    if (slow_state == SLOW_READ && !counted[ADDR_W'(slow_cur)])
+      null_flight_lines = line_count[ADDR_W'(slow_cur)] - freed[ADDR_W'(slow_cur)];
+    if (slow_state == SLOW_WAIT && !flight_counted) null_flight_lines = flight_count - flight_next;
+  end
 
   for (genvar e = 0; e < NENT; e++) begin : g_check
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -647,7 +653,7 @@ module qps_ingress_store
   assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> alloc_ok)
   else $error("qps_ingress_store: allocation without a free entry");
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(fast_q && slow_grant && fast_q_entry == slow_cur))
+      !(fast_q && slow_pick && fast_q_entry == slow_entry))
   else $error("qps_ingress_store: entry disposed twice");
   assert property (@(posedge clk) disable iff (!rst_n)
       (slow_capture && flight_counted) |-> !fetched_full)
