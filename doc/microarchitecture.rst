@@ -274,9 +274,9 @@ line list. It takes an uncounted entry (one with a nullified tail) ahead of
 the counted ones, and otherwise the lowest ready entry. Its read wins the
 read port in the cycle it asks, so every fetch takes exactly four cycles:
 the pick, the read and the two cycles of read latency, with the capture in
-the last. The entry is freed in the cycle of its read, because the read data
-and the entry state that the disposal needs are held from then on, so a new
-TLP can take the entry while the read is still in flight.
+the last. The entry is freed at its pick. A new TLP can take it in the next
+cycle at the earliest, which is the cycle of the read and of the copy of the
+entry state, and its header RAM write comes a cycle later still.
 
 A captured counted entry waits in a hold register for the counted drain,
 which frees its remaining lines at one per cycle, writes its PORT_CLOSED
@@ -299,7 +299,7 @@ one for each counted TLP in the disposal stages, because such a TLP has given
 back its entry but not yet its credit.
 
 The spare count follows from the free latency of a nullified entry, counted
-from its eop in stage 5 to the read that frees it. The worst case is an entry
+from its eop in stage 5 to the pick that frees it. The worst case is an entry
 that an egress has started before its tail.
 
 .. list-table::
@@ -312,33 +312,38 @@ that an egress has started before its tail.
      - 5
    * - Egress release after the final state, including a delivery in the same cycle
      - 6
-   * - Release registered in the store, entry ready
-     - 1
-   * - Fetch of another entry in progress
+   * - Release registered and reader count updated, entry ready
+     - 2
+   * - Fetch of a counted entry in progress
      - 3
-   * - Pick and read
+   * - Fetch of an earlier nullified entry that became ready just before
      - 2
    * - Free latency bound
-     - 17
+     - 18
 
-An entry that is taken back is ready 3 cycles after its tail and is freed
-within 11 cycles. Drains do not lengthen the bound, because neither the hold
-register nor the counted drain can hold back an uncounted pick. The
-nullified drain can, when the previous nullified TLP still has more than three
-lines to free, but that TLP was picked at least four cycles earlier and its
-port needs at least as many beats as lines to send the next one.
+The nullified TLPs of a run end at least six cycles apart, and the first
+three steps vary by at most four cycles from one entry to the next, so an
+entry becomes ready at least two cycles after the one before it. A fetch takes
+four cycles, so an entry waits at most two cycles for the fetch of an earlier
+nullified entry, and these waits do not add up along the run. A taken-back
+entry is ready 3 cycles after its tail, well inside the bound. Drains
+do not lengthen the bound, because neither the hold register nor the counted
+drain can hold back an uncounted pick. The nullified drain can, when the
+previous nullified TLP still has more than three lines to free, but that TLP
+was picked at least four cycles earlier, and its port needs at least as many
+beats as lines to send the next one.
 
-With the bound of 17 cycles, the worst case is a partner that holds every
+With the bound of 18 cycles, the worst case is a partner that holds every
 header credit of a class but one, sends nullified TLPs of six beats back to
 back, and then a TLP on its last credit. At that sop in stage 5 the nullified
 TLPs ended 1, 7, 13 and 19 cycles earlier. The first three can still hold
-their entries, and the fourth has been freed, so three spares suffice. A
-seven-beat run leaves at most three in the same way. A longer free latency
-would need a fourth spare, and the token FIFOs and the generator's request
-slots (``QPS_NP_SLOTS_MAX``) grow with the spares.
+their entries, and the fourth was picked one cycle earlier at the latest, so
+three spares suffice. A seven-beat run leaves at most three in the same way.
+A longer free latency would need a fourth spare, and the token FIFOs and the
+generator's request slots (``QPS_NP_SLOTS_MAX``) grow with the spares.
 
 The bound is asserted for every nullified entry in every run: the ingress
-fails if an entry is still held 18 cycles after its eop. The count leaves out
+fails if an entry is still held 19 cycles after its eop. The count leaves out
 the cycles in which a line of the port waits in the buffer skid beyond its
 two nominal cycles while the entry's tail is not yet final, because the tail
 cannot become final before its last line is reported. The argument above
@@ -357,14 +362,14 @@ one gave back. Each ingress keeps a reserve of lines for them outside the
 reservations, taken from the shared pool (``nullify_reserve_x8`` and
 ``nullify_reserve_x4``, returned by ``qps_nullify_reserve``).
 
-A nullified TLP with L lines holds all of them until three cycles after its
-read, that is B + 3 cycles after its eop at the latest (B is the free
-latency bound of 17 cycles), and then frees one per cycle. For TLPs of b
+A nullified TLP with L lines holds all of them until four cycles after its
+pick, that is B + 4 cycles after its eop at the latest (B is the free
+latency bound of 18 cycles), and then frees one per cycle. For TLPs of b
 beats back to back, the lines held at any cycle are at most the sum over k
-of min(L, B + 3 + L - k b). On an x8 port a beat carries at most one line,
-so L <= b and the sum is at most B + 3 + b, which is 29 lines for TLPs of
+of min(L, B + 4 + L - k b). On an x8 port a beat carries at most one line,
+so L <= b and the sum is at most B + 4 + b, which is 31 lines for TLPs of
 nine beats. On an x4 port the largest sum over every TLP size is 18 lines,
-for TLPs of 17 beats and nine lines.
+for TLPs of 17 beats and nine lines and for TLPs of 11 beats and six lines.
 
 .. list-table::
    :header-rows: 1
@@ -375,10 +380,10 @@ for TLPs of 17 beats and nine lines.
      - Reserve
    * - x8
      - 9 beats, 9 lines
-     - 29
-     - 29
+     - 31
+     - 31
    * - x4
-     - 17 beats, 9 lines
+     - 17 beats, 9 lines, or 11 beats, 6 lines
      - 18
      - 18
 
