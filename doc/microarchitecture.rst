@@ -353,6 +353,15 @@ length, so in the storage build, where a line can wait several cycles (see
 Skid bound), the three spares hold only while the nullified TLPs' lines are
 not held in the skid. This is listed among the known weaknesses.
 
+The storage run of the top-level test ``nullify_spares`` (seed 1, run by
+``make test``) breaks the bound. Port 0 held a nullified entry 19 to 25
+cycles after its eop in the round of six-beat writes with unclaimed reads,
+and up to 34 cycles in the round of nine-beat writes with unclaimed reads.
+The test's own checks pass, so no TLP within credits was refused there, but
+the three spares are not proved for those runs. The step that takes the extra
+cycles has not been found yet. The rounds without unclaimed reads stay within
+the bound.
+
 Nullify reserve
 ~~~~~~~~~~~~~~~
 
@@ -392,6 +401,10 @@ reserve, and it prints the largest count at the end of each run. The count
 takes the lines of a nullified entry from its eop and removes the lines that
 a reader freed only when that reader releases the entry, so it never
 undercounts.
+
+In the storage run of ``nullify_spares`` above, port 0 held at most 27
+uncounted lines against its 31 and port 1 at most 10 against its 18, also
+through the rounds that broke the free-latency bound.
 
 Containment on a receive trigger
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
