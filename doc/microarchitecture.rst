@@ -353,8 +353,10 @@ length, so in the storage build, where a line can wait several cycles (see
 Skid bound), the three spares hold only while the nullified TLPs' lines are
 not held in the skid. This is listed among the known weaknesses.
 
-The storage run of the top-level test ``nullify_spares`` (seed 1, run by
-``make test``) breaks the bound. Port 0 held a nullified entry 19 to 25
+The storage run of the top-level test ``nullify_spares`` (seed 1, which
+``make test`` runs) breaks the bound. The figures below come from the same
+run with Verilator's error limit raised (``+verilator+error+limit+10000``),
+so that it continues past the first failure. Port 0 held a nullified entry 19 to 25
 cycles after its eop in the round of six-beat writes with unclaimed reads,
 and up to 34 cycles in the round of nine-beat writes with unclaimed reads.
 The test's own checks pass, so no TLP within credits was refused there, but
