@@ -328,10 +328,13 @@ four cycles, so an entry waits at most two cycles for the fetch of an earlier
 nullified entry, and these waits do not add up along the run. A taken-back
 entry is ready 3 cycles after its tail, well inside the bound. Drains
 do not lengthen the bound, because neither the hold register nor the counted
-drain can hold back an uncounted pick. The nullified drain can, when the
-previous nullified TLP still has more than three lines to free, but that TLP
-was picked at least four cycles earlier, and its port needs at least as many
-beats as lines to send the next one.
+drain can hold back an uncounted pick. The nullified drain can, because a
+nullified entry is picked only when the previous one has at most three lines
+left to free. Back-to-back nullified TLPs of L lines are then picked at most
+once every L + 1 cycles. That is slower than an x8 port can send TLPs of
+eight or nine lines, so the wait grows along such a run and the bound above
+does not cover it. A second line list in the nullified drain, loaded at the
+capture while the first is still freeing, would remove the wait.
 
 With the bound of 18 cycles, the worst case is a partner that holds every
 header credit of a class but one, sends nullified TLPs of six beats back to
@@ -360,9 +363,12 @@ so that it continues past the first failure. Port 0 held a nullified entry 19 to
 cycles after its eop in the round of six-beat writes with unclaimed reads,
 and up to 34 cycles in the round of nine-beat writes with unclaimed reads.
 The test's own checks pass, so no TLP within credits was refused there, but
-the three spares are not proved for those runs. The step that takes the extra
-cycles has not been found yet. The rounds without unclaimed reads stay within
-the bound.
+the three spares are not proved for those runs. The rounds without unclaimed
+reads stay within the bound. Two causes fit and neither has been confirmed in
+a trace: the pick rate of the nullified drain described above, and header
+reads of the generator for the unclaimed reads, which share the source's read
+port with the egresses and can delay the egress's release of a nullified
+entry.
 
 Nullify reserve
 ~~~~~~~~~~~~~~~
