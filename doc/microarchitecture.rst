@@ -364,11 +364,11 @@ cycles after its eop in the round of six-beat writes with unclaimed reads,
 and up to 34 cycles in the round of nine-beat writes with unclaimed reads.
 The test's own checks pass, so no TLP within credits was refused there, but
 the three spares are not proved for those runs. The rounds without unclaimed
-reads stay within the bound. Two causes fit and neither has been confirmed in
-a trace: the pick rate of the nullified drain described above, and header
-reads of the generator for the unclaimed reads, which share the source's read
-port with the egresses and can delay the egress's release of a nullified
-entry.
+reads stay within the bound, also the nine-beat round, so the pick rate of
+the nullified drain described above does not explain the failure alone. The
+generator's header reads for the unclaimed reads share the source's read port
+with the egresses and can delay an egress's release of a nullified entry.
+Neither cause has been confirmed in a trace.
 
 Nullify reserve
 ~~~~~~~~~~~~~~~
