@@ -190,6 +190,23 @@ class qps_dll_rx;
     end
   endfunction
 
+  // Credits of a class that the partner can use now, 0 while a TLP past them is outstanding
+  function int free_header(int kind);
+    int room = (usable_h[kind] - consumed_h[kind]) & 8'hff;
+    return (room > 128) ? 0 : room;
+  endfunction
+
+  function int free_data(int kind);
+    int room = (usable_d[kind] - consumed_d[kind]) & 12'hfff;
+    return (room > 2048) ? 0 : room;
+  endfunction
+
+  // Header credits the switch advertises now beyond those consumed, 0 once a TLP went past them
+  function int advertised_header_room(int kind);
+    int room = (adv_h[kind] - consumed_h[kind]) & 8'hff;
+    return (room > 128) ? 0 : room;
+  endfunction
+
   function bit fits(int limit_h[3], int limit_d[3], qps_tlp tlp);
     int k = int'(tlp.tlp_class());
     return credit_fits(
@@ -426,6 +443,7 @@ class qps_dll_tx;
   int backpressure_percent;
   bit stall;
   bit ready_now;
+  bit ready_at_edge;
 
   // Frame assembly; a frame cut by a link-down or reset may end without its eop
   bit in_frame;
@@ -547,6 +565,14 @@ class qps_dll_tx;
     frame_counted = 1'b1;
   endfunction
 
+  // Room for one more TLP of a class with the given data credits, infinite credits included
+  function bit room_for(int kind, int data_credits);
+    bit header_room = init_h[kind] == 0 || credit_fits(limit_h[kind], consumed_h[kind], 1, 8);
+    bit data_room = init_d[kind] == 0 ||
+        credit_fits(limit_d[kind], consumed_d[kind], data_credits, 12);
+    return header_room && data_room;
+  endfunction
+
   function void uncount();
     consumed_h[frame_class] = credit_add(consumed_h[frame_class], -1, 8);
     consumed_d[frame_class] = credit_add(consumed_d[frame_class], -frame_data_credits, 12);
@@ -637,6 +663,7 @@ class qps_dll_tx;
       frame_gap_cycles++;
     end
 
+    ready_at_edge = ready_now;
     accepted_now = link.vif.cb.tx_valid === 1'b1 && ready_now;
     if (accepted_now) take_beat(link_up_at_edge);
 

@@ -261,6 +261,13 @@ class qps_env extends qps_port_listener;
   longint watchdog_limit;
   string test_name;
 
+  // Per-port progress: ready cycles of an open port with partner credits and owed TLPs that
+  // accepted no beat, and the count that ends the run (0 turns the check off)
+  int port_progress_limit;
+  int stuck_cycles[NUM_PORTS];
+  int longest_stuck;
+  int longest_stuck_port;
+
   // Transmit gap check counts
   int gap_checked;
   int gap_excused_closed;
@@ -282,6 +289,8 @@ class qps_env extends qps_port_listener;
     end
     in_reset = 1'b1;
     watchdog_limit = 2_000_000;
+    port_progress_limit = 2048;
+    void'($value$plusargs("port_progress_limit=%d", port_progress_limit));
   endfunction
 
   // Listener callbacks
@@ -355,6 +364,13 @@ class qps_env extends qps_port_listener;
                      gap_excused_rate,
                      gap_failed
                      ));
+    qps_report::info($sformatf(
+                     "%s: port progress: longest wait %0d ready cycles (port %0d), limit %0d",
+                     test_name,
+                     longest_stuck,
+                     longest_stuck_port,
+                     port_progress_limit
+                     ));
   endfunction
 
   virtual function void link_changed(int port, bit up);
@@ -378,8 +394,93 @@ class qps_env extends qps_port_listener;
         $display("%s: %0d passed, %0d failed", test_name, qps_report::passed, qps_report::failed);
         $fatal(1, "%s: watchdog", test_name);
       end
+      if (port_progress_limit > 0) watch_ports();
     end
   endtask
+
+  // Room at the partner for a maximum TLP of every class, so that any head of any path can go
+  function bit partner_room(int port);
+    for (int k = 0; k < 3; k++) if (!dll[port].tx.room_for(k, 32)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Port on which every outcome of an expected TLP is a delivery, or -1
+  function int owed_port(qps_expect item);
+    int port;
+    if (item.met || item.alts.size() == 0) return -1;
+    port = item.alts[0].port;
+    if (port < 0 || port >= NUM_PORTS) return -1;
+    foreach (item.alts[a])
+    if (!(item.alts[a].kind inside {OUT_FORWARD, OUT_ANSWER}) || item.alts[a].port != port)
+      return -1;
+    return port;
+  endfunction
+
+  function void owed_ports(output bit owed[NUM_PORTS], output int count[NUM_PORTS]);
+    foreach (owed[p]) begin
+      owed[p]  = 1'b0;
+      count[p] = 0;
+    end
+    foreach (sb.pending[i]) begin
+      int port = owed_port(sb.pending[i]);
+      if (port < 0) continue;
+      owed[port] = 1'b1;
+      count[port]++;
+    end
+  endfunction
+
+  // Count the ready cycles in which an open port with partner credits and owed TLPs accepts no
+  // beat, and end the run at the limit, naming the port
+  function void watch_ports();
+    bit ready[NUM_PORTS];
+    bit owed[NUM_PORTS];
+    int count[NUM_PORTS];
+    bit any_ready = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      qps_dll_tx tx = dll[p].tx;
+      ready[p] = 1'b0;
+      if (in_reset || tx.accepted_now || !dll[p].link_up || !model.port_open(p) ||
+          !partner_room(p)) begin
+        stuck_cycles[p] = 0;
+        continue;
+      end
+      ready[p] = tx.ready_at_edge;
+      if (ready[p]) any_ready = 1'b1;
+    end
+    if (!any_ready) return;
+
+    owed_ports(owed, count);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!ready[p]) continue;
+      if (!owed[p]) begin
+        stuck_cycles[p] = 0;
+        continue;
+      end
+      stuck_cycles[p]++;
+      if (stuck_cycles[p] > longest_stuck) begin
+        longest_stuck = stuck_cycles[p];
+        longest_stuck_port = p;
+      end
+      if (stuck_cycles[p] < port_progress_limit) continue;
+      qps_report::error($sformatf(
+                        "watchdog: port %0d accepted no beat in %0d ready cycles while open, with partner credits and %0d TLPs owed to it",
+                        p,
+                        port_progress_limit,
+                        count[p]
+                        ));
+      dump_state();
+      begin
+        int shown = 0;
+        foreach (sb.pending[i])
+        if (shown < 8 && owed_port(sb.pending[i]) == p) begin
+          qps_report::info($sformatf("owed to port %0d: %s", p, sb.pending[i].sprint()));
+          shown++;
+        end
+      end
+      $display("%s: %0d passed, %0d failed", test_name, qps_report::passed, qps_report::failed);
+      $fatal(1, "%s: watchdog on port %0d", test_name, p);
+    end
+  endfunction
 
   task wait_cycles(int count);
     repeat (count) @(ctrl.cb);
