@@ -7,13 +7,6 @@ class qps_test_error_messages extends qps_directed_test;
   int kinds[5] = '{KIND_MALFORMED, KIND_OVERFLOW, KIND_UNSUPPORTED, KIND_UNEXPECTED_CPL,
                    KIND_POISONED};
 
-  // Reads of the root complex toward a stalled drive did not use up the non-posted credits of
-  // port 0, so the overflow is caused at the downstream ports only, and once per round because a
-  // second overflow in a row was not reached either
-  function bit skip(int bridge, int kind, int repeat_index);
-    return kind == KIND_OVERFLOW && (bridge == 0 || repeat_index > 0);
-  endfunction
-
   // What the test has written, and the error status it expects from that
   bit [15:0] severity[NUM_PORTS];
   bit [7:0] mask[NUM_PORTS];
@@ -110,39 +103,65 @@ class qps_test_error_messages extends qps_directed_test;
     return item;
   endfunction
 
-  // Stall the egress the reads wait for, then send one read past the credits
+  // Stall the egress the reads wait for, use up the advertised non-posted header credits with
+  // reads, then send one read past them. Reads are queued only while the port model is idle,
+  // because a read queued in front of the overflowing one could wait for credits that the
+  // stalled reads hold, and the overflowing one would never go.
   task overflow(int port);
     int target = (port == 0) ? 1 : 0;
+    int credits = initial_header_credits(port, CLASS_NP);
     int waited = 0;
-    qps_rx_item item;
-    env.dll[target].tx.stall = 1'b1;
-    for (int i = 0; i < initial_header_credits(port, CLASS_NP); i++)
-      env.send_item(port, overflow_read(port));
-    item = overflow_read(port);
+    int reads = 0;
+    longint queued_cycle = -1;
+    qps_rx_item item = overflow_read(port);
     item.overflow = 1'b1;
-    env.send_item(port, item);
-
-    // Top up with reads in credit while the switch still returns non-posted credits
+    env.dll[target].tx.stall = 1'b1;
     while (!item.sent && waited < 5000) begin
+      qps_dll_rx rx = env.dll[port].rx;
+
+      // Take the overflowing read back if credits came back before it went
+      if (queued_cycle >= 0 && rx.current != item && rx.pending.size() > 0 &&
+          rx.pending[0] == item && qps_report::cycle - queued_cycle > 4) begin
+        rx.pending.delete(0);
+        queued_cycle = -1;
+      end
+
+      if (rx.idle()) begin
+        if (rx.advertised_header_room(CLASS_NP) > 0) begin
+          env.send_item(port, overflow_read(port));
+          reads++;
+        end else begin
+          env.send_item(port, item);
+          queued_cycle = qps_report::cycle;
+        end
+      end
       env.wait_cycles(1);
       waited++;
-      if (waited % 16 == 0 && env.dll[port].rx.current == null &&
-          env.dll[port].rx.pending.size() > 0 && env.dll[port].rx.pending[0] == item)
-        env.dll[port].rx.pending.push_front(overflow_read(port));
     end
-
-    // Withdraw an overflow never reached, so the port can send again
-    if (!item.sent && env.dll[port].rx.current != item)
-      foreach (env.dll[port].rx.pending[i])
+    env.wait_cycles(4);
+    note($sformatf(
+         "port %0d: %0d reads in credit, then one past the %0d header credits after %0d cycles",
+         port, reads, credits, waited));
+    check(item.sent && item.over_credit, $sformatf(
+          "port %0d: no read went past the credits in %0d cycles (%s)", port, waited,
+          env.dll[port].rx.credit_state()));
+    if (!item.sent) foreach (env.dll[port].rx.pending[i])
       if (env.dll[port].rx.pending[i] == item) begin
         env.dll[port].rx.pending.delete(i);
         break;
       end
-    env.wait_cycles(4);
-    check(item.sent && item.over_credit, $sformatf(
-          "port %0d: no read went past the credits in %0d cycles", port, waited));
     env.wait_cycles(50);
     env.dll[target].tx.stall = 1'b0;
+
+    // Wait until the held reads have left and their credits are back at the partner, so that
+    // the next overflow starts from the full credits
+    waited = 0;
+    while (env.dll[port].rx.free_header(CLASS_NP) < credits && waited < 5000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    check(waited < 5000, $sformatf("port %0d: non-posted credits not back after the overflow (%s)",
+                                   port, env.dll[port].rx.credit_state()));
   endtask
 
   // Cause one error of a kind at the port of a bridge
@@ -185,7 +204,6 @@ class qps_test_error_messages extends qps_directed_test;
     foreach (bridges[b])
     foreach (kinds[k])
     for (int n = 0; n < times; n++) begin
-      if (skip(bridges[b], kinds[k], n)) continue;
       cause(bridges[b], kinds[k]);
       note_error(bridges[b], kinds[k]);
     end
