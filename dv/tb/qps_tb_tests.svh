@@ -2,6 +2,7 @@
 typedef class qps_directed_registry;
 typedef class qps_test_error_messages;
 typedef class qps_test_nullify_spares;
+typedef class qps_test_drain_spares;
 
 // Per-test traffic knobs, randomized once because the solver is slow
 class qps_traffic_profile;
@@ -1376,6 +1377,10 @@ class qps_test_registry;
       end
       "nullify_spares": begin
         qps_test_nullify_spares selected = new();
+        test = selected;
+      end
+      "drain_spares": begin
+        qps_test_drain_spares selected = new();
         test = selected;
       end
       default: begin
