@@ -84,6 +84,24 @@ counter, QPS_LOG_CTL, QPS_LOG_FULL_DROPS and QPS_LOG_INFO of every bridge, and
 QPS_BUF_STATUS. A ``random_events`` run in which no beat moves for 100,000
 cycles while deliveries are owed fails at once.
 
+The cycle watchdog of the testbench also checks each port on its own, in the
+random tests and in every other top-level test. It counts the cycles in which
+a port is open, its transmit ready is high, its partner has room for a TLP of
+512 bytes in every class, and the model expects a TLP whose only outcome is a
+delivery on that port. A cycle with ready low leaves the count as it is, and
+the count restarts at every accepted beat and whenever one of the other
+conditions is gone. At 2,048 the run fails with a message that names the port
+and lists the TLPs owed to it, and every run prints its longest count at the
+end. The longest waits in that state that follow from the specification are a
+few hundred cycles: the stale TLPs of a reopened port are drained at one per
+cycle (at most the header credits and three spares of every path toward the
+port), a completion owed after a containment leaves within 256 cycles, and a
+TLP from a source slower than the egress starts only when its remaining beats
+can arrive in time (about 300 cycles for 512 bytes from a Gen1 x4 drive). The
+limit is set well above these waits, and a port starved while other ports keep
+moving still fails within it. You can set another limit with
+``+port_progress_limit=N``, where 0 turns the check off.
+
 You run one seed outside the suite on a built testbench as
 ``build/tb_storage/Vqps_tb_top +test=random_events +seed=N +verilator+seed+N
 +verilator+rand+reset+2``, and ``+verbose`` adds the expectations, deliveries
@@ -241,23 +259,30 @@ settle would then wait for its full limit.
 Error signalling tests
 ----------------------
 
-``error_messages`` checks the error kinds, their messages and the messages
-of the drives. It clears every containment trigger enable of the downstream
+``error_messages`` checks the error kinds, their messages and the messages of
+the drives. It clears every containment trigger enable of the downstream
 bridges, so that the ports stay open, and causes five kinds at the upstream
 bridge and at bridges 1 and 2: a malformed write (one dword beyond its
 Length), a posted write that nothing claims, a completion whose Requester ID
-routes nowhere, a poisoned write and, at the downstream bridges only, a
-receiver overflow (a read past the non-posted header credits while port 0 is
-stalled). The overflow is caused once per round, and a round fails if it is
-not reached within 5,000 cycles. QPS_ERR_SEV is set away from its reset value
-(0x65E4 upstream and 0x6D49 downstream) so that every bridge maps its kinds
-onto all three severities. The test runs these rounds:
+routes nowhere, a poisoned write and a receiver overflow. For the overflow,
+the egress that the reads of the port go to is stalled (port 1 for the
+upstream port, port 0 for a drive), reads are sent within credits until the
+non-posted header credits that the switch advertises are all used, and one
+more read is sent past them. Header credits never change, so the shared pool
+plays no part in it. A read is queued only while the port model holds nothing
+else, because a read queued ahead of the overflowing one could wait for
+credits that the stalled reads hold. After each overflow the stall ends and
+the test waits until the partner can use every header credit again, so that
+the second overflow of a round starts from the full credits. An overflow not
+reached within 5,000 cycles fails the round. QPS_ERR_SEV is set away from its
+reset value (0x65E4 upstream and 0x6D49 downstream) so that every bridge maps
+its kinds onto all three severities. The test runs these rounds:
 
 #. Reporting off. Error status and Device Status bits are set, and no error
    message is sent.
 #. Correctable, Non-Fatal, Fatal and Unsupported Request Reporting Enable
-   set, one kind masked per bridge, and every error except the overflow
-   caused twice. Exactly one message is sent per unmasked kind.
+   set, one kind masked per bridge, and every error caused twice. Exactly
+   one message is sent per unmasked kind.
 #. Error status cleared, every error caused once more. Each unmasked kind
    sends its message again.
 #. Device Control enables clear except Unsupported Request Reporting Enable,
@@ -275,6 +300,50 @@ Requester ID and code. It compares that count with the error messages seen
 at port 0 and with QPS_ERR_STS, Device Status and Signaled System Error read
 back after each round. The reference model predicts the same messages,
 records and registers independently and checks them as in every other test.
+
+Nullified TLPs and spare entries
+--------------------------------
+
+A nullified TLP takes no credit, so while its header-store entry and lines
+wait to be freed they come from the spare entries of its class and the nullify
+reserve of its ingress. ``nullify_spares`` and ``drain_spares`` hold every
+posted header credit of a source but one, make it send runs of nullified
+writes of six or seven beats, and then send a write on the last credit. That
+write must be forwarded and the source must log no OVERFLOW record, which the
+tests read from QPS_REASON_COUNT of the source bridge. A round also fails
+unless the port model sent every nullified write of its run.
+
+In the first rounds of ``nullify_spares`` the held writes wait at a stalled
+egress and the run goes to the other egresses of the source, with a broadcast
+or an unclaimed read after each write in some rounds. The later rounds add
+the worst case of the spare count. Every port except the source first sends
+512-byte writes into a stalled egress, so its posted class grows until the
+shared pool runs low, and the round fails unless one of those classes stopped
+below its maximum and their pool lines add up to no more than the pool of
+the interface specification (59 lines in the storage build, 187 in the
+accelerator build). The run then goes to egresses whose transmit ready is
+low in half the cycles, and every third write holds its last beat for 16, 24
+or 40 cycles so that its egress starts it before the nullified eop arrives.
+The two writes behind it follow back to back. A round fails unless the
+egresses end at least one write of the run with a nullified eop. These rounds
+run from the upstream port in both builds and also from port 1 toward port 2
+in the accelerator build.
+
+``drain_spares`` removes a drive by surprise while a source's writes toward it
+are queued. The source is port 0 and the drive port 1 in the storage build,
+and the source is drive 1 and the drive port 2 in the accelerator build. The
+source first grows its posted class by sending writes into a stalled egress
+and lets them go, and then queues as many of 31 writes of 512 bytes toward the
+stalled drive as its allowance leaves room for next to the run. Writes of 4
+bytes toward the stalled egress take the other credits but one. The drive's
+link then goes down, and 0, 16 or 48 cycles later the source sends 12
+nullified writes of six beats to every other port it reaches except the
+stalled egress (the removed drive included), the write on its last credit and
+the rest of the 512-byte writes, which reach the contained port. The
+containment drain hands the lines of the queued writes back to the source
+ingress while the nullified entries wait to be freed. Each round also requires
+the drive to be contained and, in the accelerator build, the source drive to
+stay uncontained.
 
 Ordering cover points
 ---------------------
