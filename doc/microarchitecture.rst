@@ -366,9 +366,13 @@ The test's own checks pass, so no TLP within credits was refused there, but
 the three spares are not proved for those runs. The rounds without unclaimed
 reads stay within the bound, also the nine-beat round, so the pick rate of
 the nullified drain described above does not explain the failure alone. The
-generator's header reads for the unclaimed reads share the source's read port
-with the egresses and can delay an egress's release of a nullified entry.
-Neither cause has been confirmed in a trace.
+accelerator run of the same test breaks the bound only in rounds with filler
+traffic from the same source: broadcasts (up to 34 cycles), peer writes (up
+to 51 cycles) and unclaimed reads (up to 34 cycles, port 1). Its rounds
+without filler stay within it. Every filler TLP is read through the source's
+header read port by an egress or the generator, so the release of a nullified
+entry by its egress is the likely step that takes the extra cycles. This has
+not been confirmed in a trace.
 
 Nullify reserve
 ~~~~~~~~~~~~~~~
@@ -412,7 +416,8 @@ undercounts.
 
 In the storage run of ``nullify_spares`` above, port 0 held at most 27
 uncounted lines against its 31 and port 1 at most 10 against its 18, also
-through the rounds that broke the free-latency bound.
+through the rounds that broke the free-latency bound. In the accelerator run,
+port 0 held at most 28 and port 1 at most 27, against 31 each.
 
 Containment on a receive trigger
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
