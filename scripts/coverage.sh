@@ -101,28 +101,71 @@ verilator_coverage --write "$out/merged.dat" "${files[@]}" >"$out/logs/merge.log
   echo "coverage: FAILED merge (log: $out/logs/merge.log)"
   exit 1
 }
-python3 - "$out" dv/coverage_exclusions.txt "$threshold" "${files[@]}" <<'EOF'
+python3 - "$out" dv/coverage_exclusions.txt "$threshold" doc/verification.rst "${files[@]}" <<'EOF'
 import os
 import re
 import sys
 from collections import defaultdict
 
 out, exclusions_file, threshold = sys.argv[1], sys.argv[2], float(sys.argv[3])
-run_files = sys.argv[4:]
+plan_file = sys.argv[4]
+run_files = sys.argv[5:]
 
-# Read the exclusions: file, first line, last line, reason
+# Read the cover points of the test plan: the first column of the table under "Cover points"
+planned = []
+section = None
+in_point = False
+for text in open(plan_file):
+    heading = text.rstrip()
+    if heading in ('Cover points', 'Results'):
+        section = heading
+        continue
+    if section != 'Cover points':
+        continue
+    if text.startswith('   * - '):
+        in_point = True
+    elif text.startswith('     - '):
+        in_point = False
+    if in_point:
+        for name in re.findall(r'``([a-z0-9_<>]+)``', text):
+            if '<class>' in name:
+                planned += [name.replace('<class>', cls) for cls in ('posted', 'np', 'cpl')]
+            else:
+                planned.append(name)
+if not planned:
+    sys.exit(f'coverage: FAILED no cover points found under "Cover points" in {plan_file}')
+
+# Read the exclusions: file, first line, last line, optional qualifiers, then the reason. An arm
+# (if, else, elsif, case, block, cond_then, cond_else) limits the range to the points of that kind,
+# and an instance pattern to the points whose hierarchy matches it.
 exclusions = []
 for number, text in enumerate(open(exclusions_file), 1):
     text = text.strip()
     if not text or text.startswith('#'):
         continue
-    match = re.match(r'(\S+):(\d+)-(\d+)\s+(\S.*)$', text)
+    match = re.match(r'(\S+):(\d+)-(\d+)((?:\s+(?:arm|instance)=\S+)*)\s+(\S.*)$', text)
     if not match:
         sys.exit(f'coverage: FAILED unparsed exclusion line {number}: {text}')
-    exclusions.append((match.group(1), int(match.group(2)), int(match.group(3))))
+    qualifiers = dict(item.split('=', 1) for item in match.group(4).split())
+    if len(match.group(5).split()) < 3:
+        sys.exit(f'coverage: FAILED exclusion line {number} gives no reason: {text}')
+    if not os.path.isfile(match.group(1)):
+        sys.exit(f'coverage: FAILED exclusion line {number} names a missing file: {text}')
+    exclusions.append((match.group(1), int(match.group(2)), int(match.group(3)),
+                       qualifiers.get('arm'), qualifiers.get('instance'), number))
+used = set()
 
-def excluded(path, line):
-    return any(path == f and first <= line <= last for f, first, last in exclusions)
+def excluded(path, line, arm=None, instance=''):
+    for f, first, last, only_arm, only_instance, number in exclusions:
+        if path != f or not first <= line <= last:
+            continue
+        if only_arm is not None and arm != only_arm:
+            continue
+        if only_instance is not None and not re.search(only_instance, instance):
+            continue
+        used.add(number)
+        return True
+    return False
 
 def read_points(path, user_only=False):
     points = []
@@ -148,6 +191,7 @@ lines = defaultdict(dict)
 branches = defaultdict(lambda: [0, 0])
 covers = {}
 skipped = 0
+reached = []
 for fields, count in points:
     path = fields.get('f', '')
     page = fields.get('page', '')
@@ -163,15 +207,20 @@ for fields, count in points:
     for part in span.split(','):
         low, _, high = part.partition('-')
         linenos.update(range(int(low), int(high or low) + 1))
-    if excluded(path, first):
+    instance = fields.get('h', '')
+    if excluded(path, first, fields.get('o', ''), instance):
         skipped += 1
+        if count > 0:
+            reached.append(f"{path}:{first} {fields.get('o', '')} {instance}")
         continue
     if page.startswith('v_branch'):
         branches[path][1] += 1
         branches[path][0] += count > 0
     for line in linenos:
-        if not excluded(path, line):
+        if not excluded(path, line, None, instance):
             lines[path][line] = lines[path].get(line, 0) + count
+        elif count > 0:
+            reached.append(f"{path}:{line} (line of the point at {first}) {instance}")
 
 def unit_of(path):
     name = path.split('/')[-1][:-3]
@@ -249,6 +298,32 @@ if line_pct < threshold or branch_pct < threshold:
     print(f"coverage: target missed, lines {line_pct:.1f}% and branches {branch_pct:.1f}% "
           f"against {threshold:.0f}%")
     failed = True
+for name in sorted(per_unit):
+    unit = per_unit[name]
+    if percent(unit[0], unit[1]) < threshold or percent(unit[2], unit[3]) < threshold:
+        print(f"coverage: target missed, unit {name} has lines {percent(unit[0], unit[1]):.1f}% "
+              f"and branches {percent(unit[2], unit[3]):.1f}% against {threshold:.0f}%")
+        failed = True
+for point in reached:
+    print(f"coverage: FAILED excluded point {point} was hit")
+    failed = True
+stale = [number for *_, number in exclusions if number not in used]
+for number in stale:
+    print(f"coverage: FAILED exclusion line {number} matches no coverage point")
+    failed = True
+names = defaultdict(int)
+for (name, _, _), count in covers.items():
+    names[name] += count
+for name in planned:
+    if name not in names:
+        print(f"coverage: target missed, cover point {name} of the test plan is missing")
+        failed = True
+    elif names[name] == 0:
+        print(f"coverage: target missed, cover point {name} of the test plan was never hit")
+        failed = True
+for name in sorted(set(names) - set(planned)):
+    print(f"coverage: cover point {name} is not in the test plan")
+print(f"coverage: {len(planned)} cover points in the test plan")
 if not covers:
     print("coverage: target missed, no cover points were found")
     failed = True
