@@ -2,6 +2,7 @@
 
 typedef class qps_directed_test;
 typedef class qps_contain_registry;
+typedef class qps_regs_registry;
 
 // Port events go to the environment first, then to the test
 class qps_directed_listener extends qps_port_listener;
@@ -2159,7 +2160,10 @@ class qps_directed_registry;
         qps_test_msi_events selected = new();
         return selected;
       end
-      default: return qps_contain_registry::create(name);
+      default: begin
+        qps_test found = qps_regs_registry::create(name);
+        return (found != null) ? found : qps_contain_registry::create(name);
+      end
     endcase
   endfunction
 endclass

@@ -34,5 +34,7 @@ package qps_tb_pkg;
   `include "qps_tb_config_tests.svh"
   `include "qps_tb_error_tests.svh"
   `include "qps_tb_null_tests.svh"
+  `include "qps_tb_route_tests.svh"
+  `include "qps_tb_regs_tests.svh"
 
 endpackage
