@@ -649,14 +649,29 @@ Coverage
 its seeds with one coverage file per run, merges them with
 ``verilator_coverage`` and reports line and branch coverage of the files in
 ``rtl/``, per unit and in total, followed by the hit count of every cover
-point in total and per build. Lines and branches are the points on
-Verilator's line and branch pages. Exclusions are listed in
-``dv/coverage_exclusions.txt`` as a line range and a reason. The script
-fails when lines or branches are below 90%, when any cover point is never
-hit, when no cover point exists, or when a run of the test list has no
-coverage file. Unhit line ranges are written to
+point in total and per build. Unhit line ranges are written to
 ``build/coverage/uncovered.txt``, and the runs that hit each cover point to
 ``build/coverage/cover_points.txt``.
+
+Lines and branches are the points on Verilator's line and branch pages. A
+line counts as hit when any instance of its module hit it. A branch point
+counts once for each parameter set of its module, so an arm must be taken in
+every instance that has its own parameters (every port of ``qps_route``,
+every bridge of ``qps_config_bridge``). The merged file joins the points of
+the two builds where their module and parameters agree. A unit is the group
+of files whose names start with its name (``qps_route``, ``qps_config`` and
+so on). ``qps_switch*`` form the unit ``switch``, and the wrappers, FIFO,
+arbiter and package form ``common``.
+
+The target fails in any of these cases:
+
+* lines or branches are below 90% in total or in any unit,
+* a cover point named in the table below is missing from the testbench or was
+  never hit, or no cover point exists,
+* a run of the test list has no coverage file,
+* an exclusion cannot be parsed, gives no reason, names a missing file or
+  matches no point,
+* an excluded point, or a line that an exclusion removes, was hit.
 
 When you already have one coverage file per run, for example from a test run
 with coverage builds, you can report from them without building anything.
@@ -664,6 +679,88 @@ Set ``COVERAGE_DAT`` to their folder. Each file must be named after its run
 as ``<build>_<test>_<seed>.dat``, and the builds must use
 ``scripts/coverage_main.cpp`` as their main so that a run that fails a check
 still writes its file.
+
+Exclusions
+~~~~~~~~~~
+
+Each line of ``dv/coverage_exclusions.txt`` gives a file and a line range,
+optionally ``arm=`` with the point kind (``if``, ``else``, ``elsif``,
+``case``, ``block``, ``cond_then`` or ``cond_else``) and ``instance=`` with a
+regular expression of the instance path, and then the reason. An excluded
+point leaves both the line and the branch figures.
+
+Only points that cannot be hit are excluded. They were found by listing, in
+the C++ that Verilator 5.052 generates for both builds, the coverage points
+that no statement increments, and each was then read in the RTL. They fall
+into three groups:
+
+* functions that only set localparams, which run during elaboration,
+* case items and returning arms of functions that Verilator folds or compiles
+  without their counters (the register tables of a bridge, the byte-enable
+  decoders of the generator, the type check of the ingress),
+* arms that a parameter makes constant in some instances: ``FROM_UP`` in
+  ``qps_route``, ``DOWN`` in ``qps_config_bridge`` and ``qps_contain_port``,
+  the port number in ``qps_ingress``, and the peer-to-peer setting of the
+  storage build for ports 3 and 4.
+
+One more point cannot be taken for a functional reason: QPS_STALL_TIMEOUT is
+RO 0 in the upstream bridge, so its saturation arm is excluded there. Points
+that never count but share their module and parameters with a point of the
+other build are not excluded, because the merged point cannot be told apart
+by instance. These are the width select of ``qps_egress_fetch`` and the
+take-back arms of the generator path in ``qps_egress_path_queue``, and they
+stay in the figures as unhit branches.
+
+Closing tests
+~~~~~~~~~~~~~
+
+The following tests were written for the points that the other tests left
+unhit. The routing tests compare every TLP they send with their own
+expectation from the interface specification (the port it leaves on, or the
+status of the answer and the port it returns to), and ``regs_byte_enables``
+compares register reads with the register tables of the specification. The
+reference model checks every TLP, record and register read as in every other
+test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``route_windows``
+     - Memory and prefetchable windows of every downstream bridge at base and
+       limit and one dword outside, from port 0 and from every drive, a
+       prefetchable window over three 4 GB regions and one below 4 GB, and
+       Memory Space and Bus Master Enable cleared in each bridge.
+   * - ``route_ids``
+     - Completions and ID-routed messages at the secondary and subordinate
+       bus of every port and just outside the ranges, every implicit message
+       routing code from every port, error messages with SERR# Enable clear
+       and set, a broadcast while Link Disable holds every downstream link
+       down, Type 0 and Type 1 requests of every kind (device 0, other
+       devices with and without ARI Forwarding Enable, functions, poisoned
+       writes, requests from drives), I/O, locked and AtomicOp requests, UR
+       answers for every First DW BE and Last DW BE shape, and reserved Fmt
+       and Type pairs.
+   * - ``route_access``
+     - Source validation of requests, messages and completions at both ends
+       of the bus range, peer-to-peer redirect with Bus Master Enable of the
+       upstream bridge set and clear, egress control, and peer completions,
+       from every drive.
+   * - ``route_bridge_id``
+     - ID-routed messages to the upstream bridge after its Primary Bus
+       Number was moved away from the bus number it captured, and a poisoned
+       Type 1 write to bridge 1.
+   * - ``regs_byte_enables``
+     - In every bridge, a pattern, its complement through a partial set of
+       byte lanes (the 14 partial sets in turn), the pattern through the other
+       lanes and the reset value in every writable dword, ones written to
+       every fourth read-only dword, and the write-1-to-clear bits raised by
+       UR, CA (with the requester on either side), poisoned and error events
+       and then written through the other lanes, as zeros and as ones.
+       Arbitration weights of 0, Max_Payload_Size codes above 512 bytes, a
+       stall timeout above 24 bits, and an upstream link-down 12 cycles after
+       six configuration reads.
 
 Cover points
 ~~~~~~~~~~~~
@@ -684,6 +781,11 @@ into one count, so the port points are written as reductions over all ports.
 An event of the model counts when the model predicts it, and the scoreboard
 then checks the outputs of the switch against that prediction. A point
 counts the cycles in which its event happened at least once.
+
+The first column of the table below is the test plan that ``make coverage``
+checks, with ``<class>`` standing for ``posted``, ``np`` and ``cpl``. A
+point of the testbench that is not in the table is reported but does not
+fail the target.
 
 .. list-table::
    :header-rows: 1
@@ -782,34 +884,121 @@ counts the cycles in which its event happened at least once.
 Results
 ~~~~~~~
 
-The figures below come from the coverage phase of a clean-clone
-``bash .ci/run`` of commit d602dc7, which merged the coverage files of the 120
-top-level runs of ``make test``. Every run passed, and no line range is
-excluded.
+The table compares two reports of ``make coverage`` on the same RTL. Before
+is the target as it was on commit b70ca64, with no exclusions and the 120
+runs of the previous test list. After adds the exclusions and nine runs of the
+closing tests on seed 1: the four routing tests in both builds and
+``regs_byte_enables`` in the accelerator build. The runs of the previous tests
+were not repeated for it: their coverage files were reused with
+``COVERAGE_DAT``, and the closing tests were run on builds of this tree with
+the same coverage flags, compiled with ``-O0`` to save compile time, on a
+machine with a load average near 30. The storage run of ``regs_byte_enables``
+is not in the figures, because the 900 s wall-clock limit of the runner ended
+it before it wrote its coverage file. The After report was made from a copy
+of the test list without that row, and with the row ``make coverage`` fails
+for the missing file.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - Target
-     - Result
-     - Make target
-   * - RTL lines hit
-     - 90%
+   * - Unit
+     - Lines before
+     - Lines after
+     - Branches before
+     - Branches after
+   * - buffer
+     - 98.5% (262 of 266)
+     - 100.0% (262 of 262)
+     - 100.0% (82 of 82)
+     - 100.0% (82 of 82)
+   * - common
+     - 100.0% (27 of 27)
+     - 100.0% (27 of 27)
+     - 100.0% (236 of 236)
+     - 100.0% (236 of 236)
+   * - config
+     - 79.8% (260 of 326)
+     - 100.0% (260 of 260)
+     - 72.5% (229 of 316)
+     - 99.6% (229 of 230)
+   * - contain
+     - 99.0% (297 of 300)
+     - 99.0% (297 of 300)
+     - 91.7% (488 of 532)
+     - 93.9% (490 of 522)
+   * - egress
+     - 98.3% (621 of 632)
+     - 99.7% (621 of 623)
+     - 95.4% (1,069 of 1,120)
+     - 96.3% (1,069 of 1,110)
+   * - ingress
+     - 99.3% (911 of 917)
+     - 99.9% (911 of 912)
+     - 96.6% (1,530 of 1,584)
+     - 98.0% (1,531 of 1,563)
+   * - order_queue
+     - 100.0% (8 of 8)
+     - 100.0% (8 of 8)
+     - 100.0% (10 of 10)
+     - 100.0% (10 of 10)
+   * - route
+     - 98.8% (244 of 247)
+     - 100.0% (247 of 247)
+     - 62.5% (150 of 240)
+     - 100.0% (160 of 160)
+   * - switch
+     - 100.0% (7 of 7)
+     - 100.0% (7 of 7)
+     - no branch points
+     - no branch points
+   * - tlp_gen
+     - 87.8% (303 of 345)
+     - 100.0% (303 of 303)
+     - 98.5% (67 of 68)
+     - 100.0% (67 of 67)
+   * - total
      - 95.6% (2,940 of 3,075)
-     - ``make coverage``
-   * - RTL branches hit
-     - 90%
-     - 92.3% (3,865 of 4,188)
-     - ``make coverage``
-   * - Cover points hit
-     - every point
-     - 60 of 60
-     - ``make coverage``
+     - 99.8% (2,943 of 2,949)
+     - 92.2% (3,861 of 4,188)
+     - 97.3% (3,874 of 3,980)
+
+Both reports hit 60 of 60 cover points. The exclusions alone, over the 120
+previous runs, already lift every unit above 90% (routing 93.8% of branches,
+configuration 99.6%), and the routing tests then reach every remaining
+routing point. The one unhit configuration branch is the discard of
+configuration requests queued at a hot reset. ``regs_byte_enables`` takes the
+upstream link down 12 cycles after it hands six configuration reads to the
+port model, which was too early for any of them to be queued, so that arm is
+still not reached. The other unhit points are in the containment, egress and
+ingress units and were not gone through, apart from the Signaled Target Abort
+arm of the containment unit described below.
 
 The error signalling points (``message_err_cor``, ``message_err_fatal`` and
 ``error_message_forwarded``) are hit by ``error_messages`` alone, and
 ``link_down_write_from_drive`` by ``link_down_cut_through`` and
-``truncated_tlp``. Per unit, the configuration unit (79.8% of lines, 72.5% of
-branches), the generator (87.8% of lines) and the routing unit (62.5% of
-branches) are below 90%, although the totals meet it.
+``truncated_tlp``.
+
+The closing tests found three faults of the switch and one gap of the
+specification. They stay in the suite as known failures
+(``dv/known_failing.txt``):
+
+* ``route_ids``: a Msg or MsgD with routing 110 or 111 is dropped as
+  UNSUPPORTED, where the receive checks make it MALFORMED. The type check of
+  the ingress tests only Fmt bit 0 for a Type of 10rrr.
+* ``route_bridge_id``: with the Primary Bus Number of the upstream bridge
+  moved away from the bus number it captured, an ID-routed message to the
+  captured ID is dropped as UNSUPPORTED and one to the Primary Bus Number is
+  consumed. The specification makes the captured ID local.
+* ``regs_byte_enables``: a CA answer of downstream bridge k to a read from
+  port 0 toward its contained port leaves Signaled Target Abort in the
+  Status register of bridge k clear. Port 0 lies on the primary side of
+  bridge k, so the specification sets that bit, and the arm of the
+  containment unit that sets it (``qps_contain.sv`` lines 180 and 181) is
+  still never taken. The model keeps waiting for the register reads it
+  predicted, so every later settle of the test waits its full 50,000 cycles.
+  The accelerator run took 448,205 cycles, and the storage run did not
+  finish within the 900 s limit on the ``-O0`` build.
+* ``route_bridge_id``: the UR for a poisoned configuration write to a
+  downstream bridge carries the ID of the upstream bridge, and the model
+  expects the ID of the bridge the write was aimed at. The Completions table
+  of the interface specification does not say which row applies.
