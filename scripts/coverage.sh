@@ -55,7 +55,7 @@ if [ "$own_runs" -eq 1 ]; then
 
   # Start the long runs first, as make test does
   slow_runs=" storage_random_events_3 storage_intx_aggregate_1 accel_intx_aggregate_1 storage_intx_behind_credits_1 
-    accel_intx_behind_credits_1 storage_credit_wrap_1 accel_credit_wrap_1 storage_config_regs_1
+    accel_intx_behind_credits_1 storage_credit_wrap_1 accel_credit_wrap_1 storage_config_regs_1 
     storage_regs_byte_enables_1 accel_regs_byte_enables_1 "
   first=()
   rest=()
