@@ -72,9 +72,9 @@ The buffer holds 1,024 lines. It is divided as follows.
 Share                                           Storage build  Accelerator build
 ==============================================  =============  =================
 Guaranteed lines, all ports and classes         764            636
-Nullify reserve (24 per x8 port, 12 per x4)     72             72
+Nullify reserve (31 per x8 port, 18 per x4)     103            93
 Bank reserve                                    129            129
-Shared pool                                     59             187
+Shared pool                                     28             166
 ==============================================  =============  =================
 
 The data credits of a class (its allowance) are the credits outstanding at
@@ -604,7 +604,8 @@ A local configuration write changes only the bytes enabled by First DW BE. RO
 bits ignore the write, RW1C bits are cleared where a 1 is written, and W1 bits
 start their action. A configuration read returns all four bytes of the
 register dword at the request's register address. A poisoned configuration
-write changes nothing and is answered with UR.
+write changes nothing and is answered with UR, with the completer ID of the
+bridge it addresses, like any other local configuration access.
 
 The switch serves local configuration requests one at a time, in the order
 they arrive, and their completions leave in that order. A write takes effect,

@@ -369,7 +369,7 @@ endclass
 // Upstream posted credits take the shared pool, give part of it back, then the reads run
 class qps_test_throughput_pool_drained extends qps_test_throughput;
   // Credit rules of the storage build, from the interface specification (Credits and buffer)
-  localparam int POOL_LINES = 59;
+  localparam int POOL_LINES = 28;
   localparam int POOL_LOW = 8;
   localparam int POOL_HIGH = 24;
   localparam int STEP = 4;
