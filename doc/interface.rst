@@ -1105,8 +1105,10 @@ shows the new trigger only.
   one ended with a nullified beat, is taken back and its credits restored.
   Posted TLPs and completions are dropped as PORT_CLOSED. Every non-posted
   request gets exactly one completion, with status CA if CPL_CA is set and
-  UR otherwise. Requests that arrive toward the port while it is closed are
-  answered the same way.
+  UR otherwise. The status is the one the port had when it closed, also for a
+  request whose completion is built after the release write. Requests that
+  arrive toward the port while it is closed are answered as stated under
+  Stale TLPs.
 * Bound. Every completion owed for a request queued toward the port at T has
   left the switch (eop accepted) by T + 256, and one owed for a request
   arriving later has left within 256 cycles of the request's eop, provided the
@@ -1129,12 +1131,15 @@ Reset keeps the link off), with fc_adv at the initial credits of the port.
 The port is open again from the cycle after link_up rises. Because no TLP
 becomes fresh while the port is closed, the wait is bounded by what the port
 held at the close, and a stream of requests toward a closed port cannot hold
-it closed. Reopen bound: dn_link_disable falls and dn_fc_valid rises (unless
-Link Disable or Secondary Bus Reset keeps the link off) within 16 cycles of
-the latest of these cycles: the release write takes effect, link_up and
-fc_limit_valid have both been seen low since the close, the last TLP received
-on the port has left the switch or been dropped or answered, and the last
-completion owed for a fresh request toward the port has left the switch. A
+it closed. Reopen bound: dn_link_disable falls and dn_fc_valid rises within
+32 cycles of the latest of these cycles: the sop of the release write's
+completion (after containment), link_up and fc_limit_valid have both been
+seen low since the close, Link Disable and Secondary Bus Reset of the bridge
+are both clear, the last TLP received on the port has left the switch or been
+dropped or answered, and the last completion owed for a fresh request toward
+the port has left the switch. The bound covers the return of the last TLP's
+lines and entry in its ingress, the containment unit's settling cycles and
+the restart of the credit counters. A
 trigger in the cycle of the release write wins, and the port stays contained.
 
 The release write takes effect like any configuration write, so CONTAINED
