@@ -1105,8 +1105,9 @@ shows the new trigger only.
   one ended with a nullified beat, is taken back and its credits restored.
   Posted TLPs and completions are dropped as PORT_CLOSED. Every non-posted
   request gets exactly one completion, with status CA if CPL_CA is set and
-  UR otherwise. The status is the one the port had when it closed, also for a
-  request whose completion is built after the release write. Requests that
+  UR otherwise. A request queued while the port was open gets CA when the
+  port has been contained with CPL_CA set at any time since it closed, also
+  if its completion is built after the release write. Requests that
   arrive toward the port while it is closed are answered as stated under
   Stale TLPs.
 * Bound. Every completion owed for a request queued toward the port at T has
