@@ -29,7 +29,8 @@ module qps_fv_order_queue
     input logic                               rst_n,
     input qps_enq_t                           enq_in      [  NSRC],
     input qps_takeback_req_t                  takeback_req[NPORTS],
-    input logic              [QPS_CLASSES-1:0] pop         [  NSRC]
+    input logic              [QPS_CLASSES-1:0] pop         [  NSRC],
+    input logic                                port_open
 );
 
   qps_takeback_rsp_t                   takeback_rsp [NPORTS];
@@ -38,6 +39,9 @@ module qps_fv_order_queue
   logic              [QPS_CLASSES-1:0] head_order_ok[  NSRC];
   logic              [QPS_CLASSES-1:0] head_removed [  NSRC];
   logic                                empty;
+  logic                                fresh;
+  logic              [QPS_CLASSES-1:0] stale_queued [  NSRC];
+  logic                                open_q;
 
   // Start in reset
   logic started = 1'b0;
@@ -51,11 +55,21 @@ module qps_fv_order_queue
       assume (enq_in[s].token.data_credits == '0);
       assume (enq_in[s].token.lines == '0);
       assume (!enq_in[s].token.shared && !enq_in[s].token.intx);
-      assume (!enq_in[s].token.stale && !enq_in[s].token.stale_ca);
+      assume (!enq_in[s].token.stale_ca);
       assume (enq_in[s].token.entry[QPS_ENTRY_W-1:2] == '0);
       assume (enq_in[s].token.id_hash[QPS_ID_HASH_W-1:1] == '0);
     end
   end
+  // Stamp tokens queued while the port is closed as stale, and reopen the
+  // port only when no fresh token is left, as the egress does
+  always_ff @(posedge clk) open_q <= port_open;
+
+  for (genvar s = 0; s < NSRC; s++) begin : g_stamp
+    always_comb if (enq_in[s].valid) assume (enq_in[s].token.stale == !port_open);
+  end
+
+  always @(posedge clk) if (rst_n && started && port_open && !open_q) assume (!fresh);
+
   // Keep every path but one idle when a task names a single source
 `ifdef QPS_FV_SOURCE
   for (genvar s = 0; s < NSRC; s++) begin : g_idle
@@ -78,7 +92,8 @@ module qps_fv_order_queue
 
   qps_order_queue #(
       .CFG (CFG),
-      .PORT(PORT)
+      .PORT(PORT),
+      .DEPTH_LIMIT(2)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -90,12 +105,14 @@ module qps_fv_order_queue
       .head_token(head_token),
       .head_order_ok(head_order_ok),
       .head_removed(head_removed),
-      .empty(empty)
+      .empty(empty),
+      .fresh(fresh)
   );
 
   qps_order_queue_props #(
       .CFG (CFG),
-      .PORT(PORT)
+      .PORT(PORT),
+      .DEPTH_LIMIT(2)
   ) u_props (
       .clk(clk),
       .rst_n(rst_n),
@@ -105,7 +122,18 @@ module qps_fv_order_queue
       .pop(pop),
       .head_valid(head_valid),
       .head_token(head_token),
-      .head_order_ok(head_order_ok)
+      .head_order_ok(head_order_ok),
+      .fresh(fresh),
+      .stale_queued(stale_queued)
   );
+
+  // Check that an open port pops a fresh head only after every stale token of its FIFO
+  for (genvar s = 0; s < NSRC; s++) begin : g_stale
+    for (genvar c = 0; c < QPS_CLASSES; c++) begin : g_class
+      always @(posedge clk)
+        if (rst_n) stale_first: assert (!(port_open && pop[s][c] && !head_token[s][c].stale)
+            || !stale_queued[s][c]);
+    end
+  end
 
 endmodule

@@ -9,6 +9,7 @@ module qps_order_queue
     parameter type takeback_req_t = qps_takeback_req_t,
     parameter type takeback_rsp_t = qps_takeback_rsp_t,
     parameter type token_t = qps_token_t,
+    parameter int unsigned DEPTH_LIMIT = 0,
     localparam int unsigned NPORTS = qps_num_ports(CFG),
     localparam int unsigned NSRC = NPORTS + 1
 ) (
@@ -32,14 +33,19 @@ module qps_order_queue
     output logic fresh
 );
 
+  // Cap a FIFO depth when a limit is set
+  function automatic int unsigned limit_depth(int unsigned depth);
+    return (DEPTH_LIMIT != 0 && depth > DEPTH_LIMIT) ? DEPTH_LIMIT : depth;
+  endfunction
+
   logic [NSRC-1:0] taken;
   logic [NSRC-1:0] busy;
   logic [NSRC-1:0] path_fresh;
 
   for (genvar s = 0; s < NSRC; s++) begin : g_path
-    localparam int unsigned DEPTH_P = qps_path_depth(CFG, s, PORT, 32'(QPS_CLS_P));
-    localparam int unsigned DEPTH_NP = qps_path_depth(CFG, s, PORT, 32'(QPS_CLS_NP));
-    localparam int unsigned DEPTH_CPL = qps_path_depth(CFG, s, PORT, 32'(QPS_CLS_CPL));
+    localparam int unsigned DEPTH_P = limit_depth(qps_path_depth(CFG, s, PORT, 32'(QPS_CLS_P)));
+    localparam int unsigned DEPTH_NP = limit_depth(qps_path_depth(CFG, s, PORT, 32'(QPS_CLS_NP)));
+    localparam int unsigned DEPTH_CPL = limit_depth(qps_path_depth(CFG, s, PORT, 32'(QPS_CLS_CPL)));
 
     if (DEPTH_P + DEPTH_NP + DEPTH_CPL == 0) begin : g_absent
       assign head_valid[s] = '0;

@@ -9,10 +9,10 @@ jobs=${FORMAL_JOBS:-2}
 
 # Proofs: sby file, task, expected result, property filter
 proofs=(
-  "formal/order_queue.sby port_posted_request prove g_path\[0\]|g_answer\[0\]"
-  "formal/order_queue.sby port_posted_completion prove g_path\[0\]|g_answer\[0\]"
-  "formal/order_queue.sby generator_path prove g_path\[2\]"
-  "formal/order_queue.sby port_path_bmc 8 g_path\[0\]|g_answer\[0\]"
+  "formal/order_queue.sby port_posted_request prove g_path\[0\]|g_answer\[0\]|g_stale\[0\]|fresh_matches"
+  "formal/order_queue.sby port_posted_completion prove g_path\[0\]|g_answer\[0\]|g_stale\[0\]|fresh_matches"
+  "formal/order_queue.sby generator_path prove g_path\[2\]|g_stale\[2\]|fresh_matches"
+  "formal/order_queue.sby port_path_bmc 8 g_path\[0\]|g_answer\[0\]|g_stale\[0\]|fresh_matches"
   "formal/buffer_bank.sby rows8 prove u_props"
   "formal/ingress_credit.sby narrow_prove prove u_ingress_credit_props"
   "formal/egress_sched.sby upstream_bmc 8 u_props"

@@ -2,7 +2,8 @@
 
 bind qps_order_queue qps_order_queue_props #(
     .CFG (CFG),
-    .PORT(PORT)
+    .PORT(PORT),
+    .DEPTH_LIMIT(DEPTH_LIMIT)
 ) u_order_queue_props (
     .clk(clk),
     .rst_n(rst_n),
@@ -12,5 +13,7 @@ bind qps_order_queue qps_order_queue_props #(
     .pop(pop),
     .head_valid(head_valid),
     .head_token(head_token),
-    .head_order_ok(head_order_ok)
+    .head_order_ok(head_order_ok),
+    .fresh(fresh),
+    .stale_queued()
 );

@@ -7,6 +7,7 @@ module qps_order_queue_props
 #(
     parameter qps_cfg_t CFG = QPS_CFG_STORAGE,
     parameter int unsigned PORT = 0,
+    parameter int unsigned DEPTH_LIMIT = 0,
     localparam int unsigned NPORTS = qps_num_ports(CFG),
     localparam int unsigned NSRC = NPORTS + 1
 ) (
@@ -20,18 +21,29 @@ module qps_order_queue_props
     input logic       [QPS_CLASSES-1:0] pop          [NSRC],
     input logic       [QPS_CLASSES-1:0] head_valid   [NSRC],
     input qps_token_t                   head_token   [NSRC][QPS_CLASSES],
-    input logic       [QPS_CLASSES-1:0] head_order_ok[NSRC]
+    input logic       [QPS_CLASSES-1:0] head_order_ok[NSRC],
+    input logic                         fresh,
+
+    // FIFOs of the reference that hold a stale token
+    output logic [QPS_CLASSES-1:0] stale_queued[NSRC]
 );
 
+  function automatic int unsigned limit_depth(int unsigned depth);
+    return (DEPTH_LIMIT != 0 && depth > DEPTH_LIMIT) ? DEPTH_LIMIT : depth;
+  endfunction
+
   logic [NSRC-1:0] expect_taken;
+  logic [NSRC-1:0] model_fresh;
 
   for (genvar s = 0; s < NSRC; s++) begin : g_path
-    localparam int unsigned DEPTH_P = qps_path_depth(CFG, s, PORT, 32'(QPS_CLS_P));
-    localparam int unsigned DEPTH_NP = qps_path_depth(CFG, s, PORT, 32'(QPS_CLS_NP));
-    localparam int unsigned DEPTH_CPL = qps_path_depth(CFG, s, PORT, 32'(QPS_CLS_CPL));
+    localparam int unsigned DEPTH_P = limit_depth(qps_path_depth(CFG, s, PORT, 32'(QPS_CLS_P)));
+    localparam int unsigned DEPTH_NP = limit_depth(qps_path_depth(CFG, s, PORT, 32'(QPS_CLS_NP)));
+    localparam int unsigned DEPTH_CPL = limit_depth(qps_path_depth(CFG, s, PORT, 32'(QPS_CLS_CPL)));
 
     if (DEPTH_P + DEPTH_NP + DEPTH_CPL == 0) begin : g_absent
       assign expect_taken[s] = 1'b0;
+      assign model_fresh[s]  = 1'b0;
+      assign stale_queued[s] = '0;
 
       // Check that an absent path shows nothing
       `QPS_ASSUME(absent_no_enq, enq_in[s].valid, !enq_in[s].mask[PORT])
@@ -70,7 +82,9 @@ module qps_order_queue_props
           .head_valid(head_valid[s]),
           .head_token(head_token[s]),
           .head_order_ok(head_order_ok[s]),
-          .expect_taken(expect_taken[s])
+          .expect_taken(expect_taken[s]),
+          .model_fresh(model_fresh[s]),
+          .stale_queued(stale_queued[s])
       );
     end
   end
@@ -94,5 +108,8 @@ module qps_order_queue_props
     `QPS_ASSERT(answer_taken, takeback_rsp[s].valid, takeback_rsp[s].taken == granted)
     `QPS_ASSERT(answer_quiet, !takeback_rsp[s].valid, !takeback_rsp[s].taken)
   end
+
+  // Show a fresh token exactly while the reference holds one
+  `QPS_ASSERT(fresh_matches, 1'b1, fresh == (model_fresh != '0))
 
 endmodule

@@ -25,7 +25,9 @@ module qps_path_props
     input qps_token_t                   head_token   [QPS_CLASSES],
     input logic       [QPS_CLASSES-1:0] head_order_ok,
 
-    output logic expect_taken
+    output logic                   expect_taken,
+    output logic                   model_fresh,
+    output logic [QPS_CLASSES-1:0] stale_queued
 );
 
   localparam int unsigned DEPTH_MAX = (DEPTH_P > DEPTH_NP)
@@ -34,6 +36,7 @@ module qps_path_props
   localparam int unsigned SLOTS = (DEPTH_MAX > 0) ? DEPTH_MAX : 1;
   localparam int unsigned COUNT_W = $clog2(SLOTS + 1);
   localparam int unsigned AHEAD_W = $clog2(DEPTH_P + 1) + 1;
+  localparam int unsigned FRESH_W = $clog2(DEPTH_P + DEPTH_NP + DEPTH_CPL + 1);
 
   function automatic int unsigned class_depth(int unsigned cls);
     return (cls == 0) ? DEPTH_P : (cls == 1) ? DEPTH_NP : DEPTH_CPL;
@@ -56,6 +59,10 @@ module qps_path_props
   logic       [QPS_CLASSES-1:0] nonempty;
   logic       [QPS_CLASSES-1:0] removed;
   qps_token_t                   model_tail;
+  logic       [  FRESH_W-1:0]   fresh_count;
+  logic                         fresh_in;
+  logic                         fresh_out;
+  logic                         fresh_back;
 
   function automatic logic [COUNT_W-1:0] ring_next(logic [COUNT_W-1:0] index, int unsigned cls);
     return (32'(index) + 1 >= class_depth(cls)) ? '0 : index + 1'b1;
@@ -125,6 +132,36 @@ module qps_path_props
       end
     end
     if (enq_valid && enq_cls != QPS_CLS_P) next_ahead[enq_cls][model_write[enq_cls]] = AHEAD_W'(next_count[QPS_CLS_P]);
+  end
+
+  // Count the fresh tokens of the reference
+  always_comb begin
+    fresh_in   = enq_valid && !enq_token.stale;
+    fresh_out  = 1'b0;
+    fresh_back = expect_taken && !model_tail.stale;
+    for (int c = 0; c < QPS_CLASSES; c++) begin
+      if (pop[c] && nonempty[c] && !model_head[c].stale) fresh_out = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fresh_count <= '0;
+    else fresh_count <= fresh_count + FRESH_W'(fresh_in) - FRESH_W'(fresh_out) - FRESH_W'(fresh_back);
+  end
+
+  assign model_fresh = fresh_count != '0;
+
+  // Find the FIFOs that hold a stale token
+  always_comb begin
+    logic [COUNT_W-1:0] index;
+    for (int c = 0; c < QPS_CLASSES; c++) begin
+      stale_queued[c] = 1'b0;
+      index = model_read[c];
+      for (int i = 0; i < SLOTS; i++) begin
+        if (COUNT_W'(i) < model_count[c] && model_token[c][index].stale) stale_queued[c] = 1'b1;
+        index = ring_next(index, c);
+      end
+    end
   end
 
   // Advance the rings
