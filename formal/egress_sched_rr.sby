@@ -3,7 +3,7 @@ bound_prove
 
 [options]
 mode prove
-depth 12
+depth 16
 
 [engines]
 smtbmc yices
