@@ -16,5 +16,9 @@ dv/sva/qps_order_queue_props.sv
 dv/sva/qps_order_queue_bind.sv
 dv/sva/qps_egress_sched_props.sv
 dv/sva/qps_egress_sched_bind.sv
+dv/sva/qps_egress_sched_rr_props.sv
+dv/sva/qps_egress_sched_rr_bind.sv
+dv/sva/qps_egress_stale_props.sv
+dv/sva/qps_egress_stale_bind.sv
 dv/unit/egress/qps_tb_egress_env.sv
 dv/unit/egress/tb_egress.sv
