@@ -545,19 +545,19 @@ Proofs
      - Engine
      - Result
    * - Order queue, port 0 path, posted and non-posted traffic
-     - FIFOs of 3
+     - FIFOs of 2
      - ``abc pdr``
-     - proved without the time limit, undecided within it (see below)
+     - proved
    * - Order queue, port 0 path, posted and completion traffic
-     - FIFOs of 3
+     - FIFOs of 2
      - ``abc pdr``
-     - proved without the time limit, undecided within it (see below)
+     - proved
    * - Order queue, generator path
-     - 3 completion entries
+     - 2 completion entries
      - ``abc pdr``
      - proved
    * - Order queue, port 0 path, all three classes
-     - FIFOs of 3
+     - FIFOs of 2
      - ``smtbmc bitwuzla``
      - bounded, depth 8
    * - Buffer bank
@@ -580,40 +580,83 @@ Proofs
      - bounded, depth 8
    * - Egress scheduler, round robin
      - two downstream ports and the generator
-     - ``smtbmc yices``, k-induction of depth 12
+     - ``smtbmc yices``, k-induction of depth 16
      - proved
 
 A bounded proof finds no failure within that many cycles from reset and says
 nothing beyond them. The depths are set by the time limit.
 
-The last run of ``make formal`` took 189 s of wall time and 118 s of CPU time
-at a load average of about 30 on eight cores. It proved 92 properties and
-bounded 37, and it failed because the 30 properties of the two unbounded
-order queue proofs of the port 0 path were undecided at the time limit (see
-Order queue). The other tasks took 2 to 42 s each.
+The last run of ``make formal`` passed in 174 s of wall time and 124 s of
+CPU time, at a load average of 11 to 20 on eight cores with two simulator
+builds running beside it. It proved 136 properties and bounded 45. The
+proofs took these times, in seconds of wall and CPU time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Wall
+     - CPU
+   * - ``order_queue`` ``port_posted_request``
+     - 57
+     - 22
+   * - ``order_queue`` ``port_posted_completion``
+     - 62
+     - 26
+   * - ``order_queue`` ``generator_path``
+     - 13
+     - 4
+   * - ``order_queue`` ``port_path_bmc``
+     - 57
+     - 19
+   * - ``buffer_bank`` ``rows8``
+     - 2
+     - 1
+   * - ``ingress_credit`` ``narrow_prove``
+     - 9
+     - 3
+   * - ``egress_sched`` ``upstream_bmc``
+     - 46
+     - 16
+   * - ``egress_sched_rr`` ``bound_prove``
+     - 46
+     - 27
+
+Two proofs run at a time, so about 65 s of wall time can be expected on an
+idle machine. That figure is estimated from the CPU times and was not
+measured.
 
 Order queue
 ~~~~~~~~~~~
 
 The harness ``formal/qps_fv_order_queue.sv`` uses a configuration of its own
 with one downstream port, egress port 1, and no header credits on port 0 and
-on the non-posted class of port 1, so the three spare entries of each class
-give FIFOs of 3 entries per class on the path from port 0 and 3 completion
-entries on the generator path. Token fields that the queue only carries (data
-credits, line count, shared, INTx, and the stale stamp and its answer) are
-held at zero, the entry is limited to 2 bits and the ID hash to 1 bit. The
-queue treats every value of these fields alike. The proof of the port 0 path with all three classes at once did not
-finish within the limit with ``abc pdr``, so the unbounded proofs take the
+on the non-posted class of port 1. It sets the ``DEPTH_LIMIT`` parameter of
+``qps_order_queue`` to 2, which caps every FIFO at 2 entries (the three spare
+entries of each class would give 3). The default of 0 leaves the depths that
+``qps_path_depth`` gives, so the RTL is unchanged in both builds. With FIFOs
+of 3 the two unbounded proofs of the port 0 path took 92 and 108 s of CPU time
+each and did not finish within the 120 s limit on a loaded machine. Token
+fields that the queue only carries (data credits, line count, shared, INTx
+and ``stale_ca``) are held at zero, the entry is limited to 2 bits and the ID
+hash to 1 bit. The queue treats every value of these fields alike.
+
+The stale stamp is free. The harness drives a ``port_open`` input, stamps
+every enqueued token stale exactly while it is low, and lets the port open
+again only while ``fresh`` is low, as the egress does. The reference counts
+the fresh tokens it holds, and ``fresh_matches`` checks the ``fresh`` output
+against it, so the fresh count of every FIFO is proved with stale and fresh
+tokens mixed, popped and taken back. Stale and fresh tokens alike must pass
+``*_head_in_order``, so a stale token is drained in enqueue order. That a
+stale pick consumes no partner credits is a rule of the scheduler, not of the
+queue, and is checked by the stale-token checker in the egress unit
+testbench.
+
+The proof of the port 0 path with all three classes at once did not finish
+within the limit with ``abc pdr``, so the unbounded proofs take the
 non-posted and the completion class one at a time with the posted class.
 Interactions between the non-posted and completion FIFOs of one path are
 therefore covered only by the bounded check.
-
-Every class has three spare entries, so the FIFOs of the harness hold 3
-entries, and the two proofs of the port 0 path no longer finish within the
-120 s limit of ``make formal``, which therefore fails on them. Run one at a
-time without the limit at a load average of about 30 on eight cores, the
-posted and non-posted task was proved in 609 s of wall time and 108 s of CPU
-time, and the posted and completion task in 344 s and 92 s.
 
 .. list-table::
    :header-rows: 1
@@ -636,6 +679,12 @@ time, and the posted and completion task in 344 s and 92 s.
    * - ``np_progress``, ``cpl_progress``
      - A head with no earlier posted token queued, or a relaxed or
        passes-posted completion, is eligible in the same cycle.
+   * - ``fresh_matches``
+     - ``fresh`` is high exactly while the queue holds a token enqueued while
+       the port was open.
+   * - ``stale_first`` (harness)
+     - While the port is open, a fresh head is popped only when no stale
+       token is left in its FIFO.
    * - ``answer_once``, ``answer_taken``, ``answer_quiet``
      - Every take-back request gets one answer in the next cycle, and
        ``taken`` is high exactly when the named token was still queued and
@@ -841,8 +890,11 @@ generator is served first, so its picks are not decisions, and a bound holds
 only while it is idle. ``generator_not_decision`` checks that every open pick
 that is not a decision comes from the generator.
 
-The proof ``bound_prove`` is a k-induction of depth 12 with
-``smtbmc yices``. It restricts the surroundings in these ways:
+The proof ``bound_prove`` is a k-induction of depth 16 with
+``smtbmc yices``. The heads may be stale, and the alternation of stale and
+fresh picks of an open port adds state that an induction of depth 12 or 14
+does not close, although the base case holds to that depth. Depth 16 proves
+it. It restricts the surroundings in these ways:
 
 * the partner advertises infinite credits, so eligibility rests on the heads,
   and the credit checks stay with the one-port proof above,
@@ -877,12 +929,16 @@ Stale tokens
 ~~~~~~~~~~~~
 
 The checker ``dv/sva/qps_egress_stale_props.sv`` states the rules of stale
-TLPs (Interface specification, Stale TLPs) at one egress. It is not bound
-into any testbench or harness and has not been run, because the egress does
-not yet provide the signals it reads: the stale stamp of every enqueued
-token, whether a pick consumed partner credits (``pick_charged``), whether a
-pick goes to the link (``pick_sent``), and the qualifier of the stall timer
-(``fresh_queued``).
+TLPs (Interface specification, Stale TLPs) at one egress, and
+``dv/sva/qps_egress_stale_bind.sv`` binds it into every ``qps_egress`` of the
+egress unit testbench. The bind reads internal signals, so the egress has no
+port for them: the stamped tokens (``enq_stamped``), the take-backs granted by
+the queue (``u_queue.taken``), the heads offered to the scheduler
+(``sched_valid``), the credits consumed by a pick (``u_sched.pick_of_cls``),
+the context of an accepted beat (``u_fetch.ctx``) and the stall timer
+qualifier (``queue_fresh``). The checker keeps, per FIFO, its stale and fresh
+tokens and the stale tokens queued behind the fresh group, and it runs in
+simulation only.
 
 .. list-table::
    :header-rows: 1
@@ -890,14 +946,20 @@ pick goes to the link (``pick_sent``), and the qualifier of the stall timer
    * - Property
      - Meaning
    * - ``stale_stamp``
-     - A token is stamped stale exactly when the port is not open at its
+     - A token is stamped stale exactly when ``port_open`` is low at its
        enqueue.
+   * - ``fresh_one_group``
+     - A fresh token is never queued behind a stale token that follows a
+       fresh one, so a FIFO holds at most one group of fresh tokens.
+   * - ``stale_pop_order``
+     - A popped head is stale exactly when stale tokens wait ahead of the
+       fresh group of its FIFO, so stale tokens leave ahead of fresh ones.
    * - ``stale_first``
-     - A token goes to the link only when no stale token of its path is
+     - A token goes to the link only when no stale token of its FIFO is
        queued.
-   * - ``stale_not_charged``, ``stale_not_sent``
-     - A stale token never consumes partner credits and never goes to the
-       link.
+   * - ``stale_not_charged``, ``stale_not_sent``, ``stale_not_transmitted``
+     - A stale token never consumes partner credits, is never picked for the
+       link and never appears on an accepted transmit beat.
    * - ``stale_drains``
      - While any head is stale and the egress has room, a token is picked in
        every cycle.
@@ -931,19 +993,50 @@ Simulation twins
      - egress unit testbench (``dv/unit/egress/files.f``), all four egress
        instances
      - runs in ``make test``
-   * - ``qps_egress_sched_rr_props``
-     - not yet listed in ``dv/unit/egress/files.f``
-     - not run by ``make test``. A copy of the egress unit testbench with
-       the checker bound (bound from the weights) passed seed 1.
+   * - ``qps_egress_sched_rr_props``, ``qps_egress_stale_props``
+     - egress unit testbench (``dv/unit/egress/files.f``), all four egress
+       instances
+     - runs in ``make test``
    * - ``qps_tlp_gen_read_props``
-     - not yet listed in ``dv/unit/tlp_gen/files.f``
-     - not run by ``make test``. A copy of the generator unit testbench with
-       the checker bound passed seed 1.
+     - generator unit testbench (``dv/unit/tlp_gen/files.f``)
+     - runs in ``make test``
    * - ``qps_reset_start_props``
-     - not yet listed in ``dv/unit/contain/files.f`` and
-       ``dv/unit/config/files.f``
-     - not run by ``make test``. Copies of the containment and
-       configuration unit testbenches with the checker bound passed seed 1.
+     - containment unit testbench (``dv/unit/contain/files.f``, every
+       ``qps_contain_port``) and configuration unit testbench
+       (``dv/unit/config/files.f``)
+     - runs in ``make test``
+
+With every checker above bound, the unit testbenches passed these runs. Each
+was built with ``scripts/verilate.sh`` and run on its own, not through
+``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit testbench
+     - Seeds
+     - Checks passed
+     - Failed
+   * - egress
+     - 1, 2, 3
+     - 2,114,583, 2,163,115 and 2,138,901
+     - 0
+   * - order queue
+     - 1
+     - 3,337,982
+     - 0
+   * - generator
+     - 1
+     - 1,190,070
+     - 0
+   * - containment
+     - 1
+     - 5,679,565
+     - 0
+   * - configuration
+     - 1
+     - 765,349
+     - 0
 
 
 The first runs of the bound checkers failed on wrong assumptions and on
