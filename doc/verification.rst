@@ -650,7 +650,9 @@ tokens mixed, popped and taken back. Stale and fresh tokens alike must pass
 ``*_head_in_order``, so a stale token is drained in enqueue order. That a
 stale pick consumes no partner credits is a rule of the scheduler, not of the
 queue, and is checked by the stale-token checker in the egress unit
-testbench.
+testbench. A deliberate test bug on a copy of the RTL, in which the fresh
+count ignores take-backs, fails ``fresh_matches`` at step 4 of the bounded
+task.
 
 The proof of the port 0 path with all three classes at once did not finish
 within the limit with ``abc pdr``, so the unbounded proofs take the
@@ -938,7 +940,9 @@ the queue (``u_queue.taken``), the heads offered to the scheduler
 the context of an accepted beat (``u_fetch.ctx``) and the stall timer
 qualifier (``queue_fresh``). The checker keeps, per FIFO, its stale and fresh
 tokens and the stale tokens queued behind the fresh group, and it runs in
-simulation only.
+simulation only. A deliberate test bug on a copy of the RTL, in which an open
+port no longer drains stale heads, fails ``stale_drains`` on seed 1 of the
+egress unit testbench.
 
 .. list-table::
    :header-rows: 1
