@@ -17,11 +17,14 @@ verilator --cc --exe "${main[@]}" --timing --assert -Wno-fatal -Wno-lint -Wno-st
   --x-assign unique --x-initial unique -j 2 --output-groups 0 --output-split-cfuncs 5000 "$@" \
   --top-module "$top" -Mdir "$dir"
 
-# Compile fast-path files over the size limit without optimization, like the slow-path files. They
-# hold the inlined test sequence of a unit testbench, which gcc needs many minutes to optimize.
+# Compile the fast path at -O1. On the model files of the storage testbench gcc spent 512 CPU
+# seconds at -Os and 262 at -O1, seven top-level tests took 90 CPU seconds against 93, and the
+# egress unit testbench ran faster. Fast-path files over the size limit are compiled without
+# optimization, like the slow-path files. They hold the inlined test sequence of a unit
+# testbench, which gcc needs many minutes to optimize.
 limit_kb=${LARGE_CPP_KB:-4096}
 {
-  echo "OPT_FAST = ${OPT_FAST:--Os}"
+  echo "OPT_FAST = ${OPT_FAST:--O1}"
   find "$dir" -maxdepth 1 -name "V${top}___024root__*.cpp" ! -name '*__Slow.cpp' -size +"${limit_kb}"k \
     -printf '%f\n' | sort | while read -r file; do
     object=${file%.cpp}.o
