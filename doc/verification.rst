@@ -119,8 +119,10 @@ specification leaves open.
   its port closed can still send, and the switch does not take those TLPs.
   The model expects no outcome for a TLP whose sop the port model drove at
   most two cycles before the model saw dn_fc_valid low, or later, because
-  each side sees the other one cycle late. A TLP within a cycle of that edge
-  is judged by this rule alone, so it could fail on the sampling.
+  each side sees the other one cycle late. For a sop from two cycles before
+  to one cycle after that edge on a contained port, the CONTAINED record
+  counter may also be one higher, and the log FIFO of the bridge is no longer
+  compared.
 * Status of a stale request. A stale request is answered CA when its port was
   contained with CPL_CA set in some cycle of its window, and UR when it was
   not. A release takes effect somewhere between the sop of the release write

@@ -1413,10 +1413,16 @@ class qps_model extends qps_commit_hook;
       log_inexact[port] = 1'b1;
       return;
     end
-    // A drive whose link stays up can send while dn_fc_valid is low. The model sees fc_valid
-    // one cycle after the switch drives it, and the switch sees a sop one cycle after the port
-    // model drives it, so a sop from two cycles before the model saw fc_valid low is not taken.
+    // A drive whose link stays up can send while dn_fc_valid is low, and the switch does not
+    // take such a TLP. The model sees fc_valid one cycle after the switch drives it, and the
+    // switch sees a sop one cycle after the port model drives it, so a sop within a cycle or
+    // two of the edge may have been taken and dropped as CONTAINED, and its record may count.
     if (port != 0 && fc_low_since[port] >= 0 && rx.start_cycle >= fc_low_since[port] - 2) begin
+      if (rx.start_cycle <= fc_low_since[port] + 1 && trigger_cycle[port] >= 0 &&
+          rx.start_cycle > trigger_cycle[port]) begin
+        extra_records[port][REASON_CONTAINED]++;
+        log_exact[port] = 1'b0;
+      end
       qps_report::debug($sformatf("model: port %0d ignores %s sent while fc_valid was low", port,
                                   tlp.sprint()));
       return;
