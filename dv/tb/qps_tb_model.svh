@@ -220,7 +220,7 @@ class qps_model extends qps_commit_hook;
   longint release_header[NUM_PORTS];
 
   // Reopen bound: the cycles of the events it counts from, for the current close of each port
-  localparam int REOPEN_BOUND = 16;
+  localparam int REOPEN_BOUND = 32;
   localparam int REOPEN_MARGIN = 3;
   longint bound_low_seen[NUM_PORTS];
   longint bound_ready[NUM_PORTS];
