@@ -150,7 +150,7 @@ specification leaves open.
   it still expected on the old link. Such a TLP sent on the new link fails the
   test as a TLP of the old link.
 * Reopen bound. In every test, the model checks that dn_fc_valid rises with
-  dn_link_disable low within 16 cycles of the latest of the events the
+  dn_link_disable low within 32 cycles of the latest of the events the
   specification lists, with 3 cycles more for sampling. It sees two of those
   events later than the switch does. The release is seen when the completion
   of the release write leaves, although the write takes effect earlier. The
