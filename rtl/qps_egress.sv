@@ -92,6 +92,8 @@ module qps_egress
   logic                         queue_fresh;
   enq_t                         enq_stamped  [NSRC];
   logic                         contain_ca;
+  logic                         closed_ca_q;
+  logic                         drain_ca;
   logic       [QPS_CLASSES-1:0] sched_pop    [NSRC];
   logic       [QPS_CLASSES-1:0] sched_valid  [NSRC];
   logic       [QPS_CLASSES-1:0] consume_pop  [NSRC];
@@ -99,6 +101,15 @@ module qps_egress
 
   // Stamp each token with the port state of its enqueue cycle
   assign contain_ca = port_contained && snap[PORT].contain_cpl_ca;
+
+  // Keep CA for fresh requests drained after the release of a contained port, because the
+  // release can come before the drain has handed every request to the generator
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) closed_ca_q <= 1'b0;
+    else closed_ca_q <= !port_open && (closed_ca_q || contain_ca);
+  end
+
+  assign drain_ca = closed_ca_q || contain_ca;
 
   always_comb begin
     for (int s = 0; s < NSRC; s++) begin
@@ -242,7 +253,7 @@ module qps_egress
       .room(room),
       .open(open),
       .closing(closing),
-      .contain_ca(contain_ca),
+      .contain_ca(drain_ca),
       .fresh_held(fetch_fresh),
       .fresh_idle(fetch_idle),
       .live_in(live_in),
