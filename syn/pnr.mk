@@ -1,0 +1,21 @@
+# Unit layouts for ASAP7
+
+QPS_BUILD ?= storage
+QPS_UNIT ?= qps_buffer
+QPS_PORT ?=
+include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
+
+# Unit, build and port
+export DESIGN_NAME = $(QPS_UNIT)
+export DESIGN_NICKNAME = $(QPS_UNIT)_$(QPS_BUILD)$(if $(QPS_PORT),_port$(QPS_PORT))
+export SDC_FILE = $(QPS_ROOT)/syn/pnr_constraint.sdc
+
+# Pick the build's configuration struct and, for per-port units, the port,
+# because the flow elaborates the unit alone from its parameter defaults
+QPS_CFG_storage = qps_pkg::QPS_CFG_STORAGE
+QPS_CFG_accel = qps_pkg::QPS_CFG_ACCEL
+export VERILOG_TOP_PARAMS = CFG $(QPS_CFG_$(QPS_BUILD)) $(if $(QPS_PORT),PORT $(QPS_PORT))
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
