@@ -42,3 +42,11 @@ coverage:
 
 clean:
 	rm -rf build
+
+.PHONY: pnr gls
+
+pnr:
+	syn/run_pnr.sh $(PNR_UNITS)
+
+gls:
+	scripts/gls.sh $(BUILDS)

@@ -19,3 +19,8 @@ export VERILOG_TOP_PARAMS = CFG $(QPS_CFG_$(QPS_BUILD)) $(if $(QPS_PORT),PORT $(
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+
+# Skip the flow's timing reports after each step, because on the larger units
+# they take longer than the step itself. The routed unit is reported at both
+# corners by pnr_report.tcl.
+export SKIP_REPORT_METRICS ?= 1

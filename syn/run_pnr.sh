@@ -52,10 +52,33 @@ for unit in "${units[@]}"; do
   log="$work/${nickname}.log"
   nicknames+=("$nickname")
 
-  # Run the whole flow, continuing from the last finished step
-  echo "pnr: $nickname, flow to the final step (log in $log)"
+  # Synthesize the unit
+  echo "pnr: $nickname, synthesis (log in $log)"
   start=$SECONDS
-  if ! timeout "$limit" "${flow[@]}" >>"$log" 2>&1; then
+  if ! timeout "$limit" "${flow[@]}" synth >>"$log" 2>&1; then
+    echo "pnr: $nickname synthesis FAILED or ran past ${limit} s"
+    tail -5 "$log"
+    status=1
+    continue
+  fi
+
+  # Lower the utilization where the die edge at 40% would not hold every port
+  # bit. Pins go two tracks apart on M4 and M5, about 9.9 per um of edge.
+  stat="$work/reports/asap7/$nickname/base/synth_stat.txt"
+  pins=$(awk '/port bits$/ {print $1; exit}' "$stat")
+  area=$(awk '/Chip area for/ {area = $NF} END {print area}' "$stat")
+  if [ -z "$pins" ] || [ -z "$area" ]; then
+    echo "pnr: $nickname, port bits or area missing from $stat"
+    status=1
+    continue
+  fi
+  utilization=$(python3 -c "side = 1.25 * $pins / (4 * 9.9) + 2.0
+print(max(1, min(40, int(100 * $area / side ** 2))))")
+  echo "pnr: $nickname, $pins port bits, $area um2 after synthesis, utilization $utilization%"
+
+  # Run the rest of the flow, continuing from the last finished step
+  echo "pnr: $nickname, flow to the final step"
+  if ! timeout "$limit" "${flow[@]}" CORE_UTILIZATION="$utilization" >>"$log" 2>&1; then
     echo "pnr: $nickname flow FAILED or ran past ${limit} s after $((SECONDS - start)) s"
     tail -5 "$log"
     status=1
