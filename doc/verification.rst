@@ -813,3 +813,258 @@ The error signalling points (``message_err_cor``, ``message_err_fatal`` and
 ``truncated_tlp``. Per unit, the configuration unit (79.8% of lines, 72.5% of
 branches), the generator (87.8% of lines) and the routing unit (62.5% of
 branches) are below 90%, although the totals meet it.
+
+Layout and gate-level checks
+----------------------------
+
+The whole builds are too large for the layout flow on a 24 GB machine
+(850,549 and 588,221 cells after synthesis), so the block is laid out unit by
+unit. ``make pnr`` takes every unit configuration in turn through the stock
+OpenROAD flow for ASAP7, from one configuration (``syn/pnr.mk``, which
+includes the synthesis and macro settings of ``syn/config.mk``) and one SDC
+(``syn/pnr_constraint.sdc``). It runs outside CI. You can pick units with
+``PNR_UNITS``, for example ``make pnr PNR_UNITS="storage:qps_route:1"``. The
+results, logs and flow reports go to ``build/pnr``.
+
+Unit configurations
+~~~~~~~~~~~~~~~~~~~
+
+The flow elaborates the unit alone as its top module, with ``CFG`` set to the
+build's configuration struct and, for the per-port units, ``PORT`` set to the
+port number. Downstream ports 1 to N differ only in the port number, so port 1
+stands for all of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Configurations (build:unit:port)
+   * - Buffer with its data-store macros
+     - ``qps_buffer``
+     - ``storage:qps_buffer``, ``accel:qps_buffer``
+   * - Egress with its order queue, x8 and x4
+     - ``qps_egress``
+     - ``storage:qps_egress:0``, ``storage:qps_egress:1``, ``accel:qps_egress:0``,
+       ``accel:qps_egress:1``
+   * - Ingress with its header-store macros, x8 and x4
+     - ``qps_ingress``
+     - ``storage:qps_ingress:0``, ``storage:qps_ingress:1``, ``accel:qps_ingress:0``,
+       ``accel:qps_ingress:1``
+   * - Routing of each ingress
+     - ``qps_route``
+     - ``storage:qps_route:0``, ``storage:qps_route:1``, ``accel:qps_route:0``,
+       ``accel:qps_route:1``
+   * - Generator
+     - ``qps_tlp_gen``
+     - ``storage:qps_tlp_gen``, ``accel:qps_tlp_gen``
+   * - Configuration
+     - ``qps_config``
+     - ``storage:qps_config``, ``accel:qps_config``
+   * - Containment
+     - ``qps_contain``
+     - ``storage:qps_contain``, ``accel:qps_contain``
+
+Constraints
+~~~~~~~~~~~
+
+Every unit is timed at 575 MHz at the slow corner (WC, the SS libraries) and
+the fast corner (BC, the FF libraries), for setup and hold at both. Each
+input and output port has its own minimum and maximum delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Clock period
+     - 1,739 ps
+   * - Input delay, maximum and minimum
+     - 521.7 ps (30% of the period) and 40 ps
+   * - Output delay, maximum and minimum
+     - 521.7 ps and -20 ps
+   * - Input drive and output load
+     - BUFx2_ASAP7_75t_R and 4 fF
+   * - Timing exceptions
+     - none
+
+A unit port gets the same budget as a link port. Paths that cross units are
+timed whole only by ``make synth``, after synthesis. The unit reset is timed
+like any other input, because inside the switch it comes from the flop of a
+reset synchronizer. The top-level SDC declares rst_n a false path, which
+holds only at the switch boundary.
+
+The floorplan starts at 40% utilization. A unit whose ports would not fit
+on the die edge at 40% gets a lower utilization, which ``syn/run_pnr.sh``
+works out after synthesis from the port bits (pins two tracks apart on M4
+and M5, about 9.9 per um of edge, with 25% margin). The flow's timing reports
+after each step are skipped (``SKIP_REPORT_METRICS``), because they take
+longer than the steps on the large units, and the routed unit is reported by
+``syn/pnr_report.tcl`` instead.
+
+Reading the results
+~~~~~~~~~~~~~~~~~~~
+
+``syn/pnr_report.tcl`` reads the final database with its extracted
+parasitics and writes ``qps_pnr.rpt`` (cells, area, utilization, macros,
+unrouted nets, and the worst and total slack of setup and hold at each
+corner) and the worst paths in ``qps_pnr_paths.rpt``. ``syn/read_pnr_reports.py``
+prints one line per unit, with the router's DRC count from the flow's
+``5_2_route.json``. It fails on a missing report, section or figure, or an
+unparsed line, and it reports a unit as missed where any slack is negative
+or a DRC violation or an unrouted net remains. Cells count every standard
+cell, including buffers that the flow inserted, and leave out fill, tap and
+end cells.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Slack is in ps, area in um2. Every figure in this table was printed by
+``make pnr`` on the RTL of this tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area
+     - Utilization
+     - Macros
+     - WC setup worst, total
+     - WC hold worst, total
+     - BC setup worst, total
+     - BC hold worst, total
+     - DRC
+     - Unrouted nets
+   * - ``storage:qps_route:1``
+     - 3,060
+     - 340.6
+     - 18.9%
+     - 0
+     - 504.9, 0
+     - 8.4, 0
+     - 875.3, 0
+     - 20.1, 0
+     - 0
+     - 0
+
+The x4 routing unit meets every sign-off figure. Its die (44.6 um square) is
+set by its 1,281 port bits, of which the configuration snapshot takes 1,125.
+Synthesis to the final step took 3,025 s on three cores of a shared machine,
+most of it in detailed routing (31 minutes, 2.4 GB).
+
+Every other unit configuration has not been laid out. The table gives the
+cells after synthesis of those that ``make pnr`` synthesized, because most
+of them are past the size that the flow routes in a working session here
+(about 30,000 cells in an hour, and 18 GB for 60,000 cells).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Port bits
+     - State
+   * - ``storage:qps_buffer``
+     - 298,455 (32 macros fakeram7_64x256)
+     - 5,394
+     - Stopped in the floorplan step, before macro placement
+   * - ``storage:qps_egress:0``
+     - 90,762
+     - 5,009
+     - Not laid out
+   * - ``storage:qps_contain``
+     - 68,139
+     - 2,003
+     - Not laid out
+   * - ``storage:qps_egress:1``
+     - 47,691
+     - 4,753
+     - Not laid out
+   * - ``storage:qps_tlp_gen``
+     - 22,727
+     - 2,982
+     - Not laid out
+   * - ``storage:qps_config``
+     - 19,074
+     - 1,646
+     - Not laid out
+   * - ``storage:qps_route:0``
+     - 2,302
+     - 1,281
+     - Not laid out
+
+The buffer, the egress units and the containment unit are above 40,000
+cells, so sign-off needs them at a reduced size. No reduced configuration has
+been defined yet. The buffer cannot get below that size through its
+parameters, because its line width (``QPS_LINE_BITS``) and its bank count
+(``QPS_BANKS``) are package constants and not parameters. The ingress units
+and every unit of the accelerator build have not been synthesized alone.
+
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+``make gls`` runs ``scripts/gls.sh`` on the synthesized netlist of each build
+(``build/syn/results/asap7/qps_<build>/base/1_2_yosys.v``, as ``make synth``
+leaves it, and synthesized by the script with the same configuration where
+it is missing). It runs outside CI and needs Icarus Verilog, Verilator and
+the flow.
+
+The standard cells are simulated with the behavioural models that the ASAP7
+platform of the flow ships (``$FLOW_HOME/platforms/asap7/verilog/stdcell``,
+the RVT files), read where they lie and not copied into the repository.
+Icarus does not support the edge-sensitive ``ifnone`` paths of their specify
+blocks and warns about them, and both simulators run the netlist without
+delays. The data-store and header-store macros are simulated with the models
+in ``dv/gls/qps_gls_macros.v``, written from the pin lists of the platform's
+Liberty files and the behaviour that the RAM wrappers assume: a registered
+read, a read of the word written at the same edge returns the old contents,
+the one-port output holds during a write, and the register files write
+under their mask. An unknown enable or address at a clock edge makes the
+whole array unknown, so that a bad access cannot pass unseen.
+
+Reset from unknown state
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+``dv/gls/qps_gls_reset_tb.v`` runs the netlist in Icarus, where every flop
+and macro word starts unknown. Every input is driven to a known value, and
+rst_n is held low for 16 cycles and then released. From the second reset
+cycle to the end of the run, the testbench checks between clock edges that
+every control output is 0 or 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Control outputs
+     - Storage build
+     - Accelerator build
+   * - up_tx_valid, up_tx_sop, up_tx_eop, up_tx_nullify, up_fc_valid
+     - 5
+     - 5
+   * - dn_tx_valid, dn_tx_sop, dn_tx_eop, dn_tx_nullify, dn_fc_valid,
+       dn_link_disable, dn_hot_reset, one bit per downstream port each
+     - 28
+     - 14
+   * - Total
+     - 33
+     - 19
+
+The upstream link partner raises link_up and fc_limit_valid in the cycle
+after up_fc_valid rises, with infinite credits, and the downstream links stay
+down with transmit ready high. In the first cycle that link_up is high, the
+testbench sends a one-beat CfgRd0 of register 0 (Requester ID 0x0100, Tag
+0x5A). The access is taken if one CplD leaves the upstream port within 400
+cycles with Length 1, status SC, Byte Count 4, Lower Address 0, the Requester
+ID and Tag of the request, a known Completer ID, and the Vendor ID and Device
+ID of the upstream bridge (0x0000 and 0x5100) as data. up_fc_adv must be
+known while up_fc_valid is high. The run then idles for 200 cycles and fails
+on any further upstream beat. The check passes on the line ``gls: PASSED``.
+
+Smoke test
+^^^^^^^^^^
+
+The top-level testbench is built with Verilator with the netlist in place of
+the RTL of the switch (the package ``qps_pkg`` is still compiled for the
+types of the testbench) and runs the ``smoke`` test with seed 1 and random
+initial state against the reference model. It passes like every other test,
+on exit status 0 and a line ``N passed, 0 failed``.
