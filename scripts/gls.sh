@@ -10,6 +10,7 @@ root=$PWD
 work="$root/build/syn"
 jobs=${JOBS:-$(nproc)}
 limit=${GLS_TIME_LIMIT:-7200}
+memory_kb=${GLS_MEMORY_KB:-16000000}
 status=0
 
 # Stop on a missing tool or cell library
@@ -29,11 +30,15 @@ if [ ! -f "${cells[0]}" ]; then
   exit 1
 fi
 
-# Time a step and keep its peak memory
+# Time a step and keep its peak memory. The memory cap keeps a netlist that is
+# too large for the simulator from taking the memory of the whole machine.
 timed() {
   local name=$1
   shift
-  /usr/bin/time -f "%e s, %M KB" -o "$out/$name.usage" timeout "$limit" "$@"
+  (
+    ulimit -v "$memory_kb"
+    /usr/bin/time -f "%e s, %M KB" -o "$out/$name.usage" timeout "$limit" "$@"
+  )
 }
 
 for build in "${builds[@]}"; do
