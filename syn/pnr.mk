@@ -20,6 +20,11 @@ export VERILOG_TOP_PARAMS = CFG $(QPS_CFG_$(QPS_BUILD)) $(if $(QPS_PORT),PORT $(
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 
+# Repair hold to 20 ps above zero, because the estimate that the repair uses
+# before detailed routing came out 0.1 ps short of the routed result on an
+# input of the upstream routing unit
+export HOLD_SLACK_MARGIN ?= 20
+
 # Skip the flow's timing reports after each step, because on the larger units
 # they take longer than the step itself. The routed unit is reported at both
 # corners by pnr_report.tcl.
