@@ -947,11 +947,33 @@ Slack is in ps, area in um2. Every figure in this table was printed by
      - 20.1, 0
      - 0
      - 0
+   * - ``storage:qps_route:0``, first attempt
+     - 3,009
+     - 349.8
+     - 19.3%
+     - 0
+     - 497.9, 0
+     - -0.1, -0.1
+     - 879.7, 0
+     - 16.2, 0
+     - 0
+     - 0
 
-The x4 routing unit meets every sign-off figure. Its die (44.6 um square) is
-set by its 1,281 port bits, of which the configuration snapshot takes 1,125.
-Synthesis to the final step took 3,025 s on three cores of a shared machine,
-most of it in detailed routing (31 minutes, 2.4 GB).
+Both routing units were laid out before ``HOLD_SLACK_MARGIN`` was added to
+``syn/pnr.mk``, with the flow's hold repair aiming at zero slack. The x4
+routing unit (port 1) meets every sign-off figure. Its die (44.6 um square)
+is set by its 1,281 port bits, of which the configuration snapshot takes
+1,125. Synthesis to the final step took 3,025 s on three cores of a shared
+machine, most of it in detailed routing (31 minutes, 2.4 GB).
+
+The upstream routing unit (port 0) misses hold at the slow corner by 0.09 ps
+on one path, from the input ``snap[650]`` to the flop ``decode_data[66]``.
+The path has the minimum input delay of 40 ps and two cells, and it arrives
+at 103.50 ps against a clock latency of 90.51 ps and a hold time of 13.08 ps.
+The flow repairs hold after clock tree synthesis and after global routing,
+on estimated parasitics, and this path came out short only with the
+extracted parasitics of the routed unit. The margin in ``syn/pnr.mk`` makes
+those repairs aim at 20 ps.
 
 Every other unit configuration has not been laid out. The table gives the
 cells after synthesis of those that ``make pnr`` synthesized, because most
@@ -989,16 +1011,16 @@ of them are past the size that the flow routes in a working session here
      - 19,074
      - 1,646
      - Not laid out
-   * - ``storage:qps_route:0``
-     - 2,302
-     - 1,281
+   * - ``storage:qps_ingress:1``
+     - 46,064 (5 macros fakeregfile_64x64)
+     - 3,017
      - Not laid out
 
-The buffer, the egress units and the containment unit are above 40,000
-cells, so sign-off needs them at a reduced size. No reduced configuration has
+The buffer, the egress units, the x4 ingress and the containment unit are
+above 40,000 cells, so sign-off needs them at a reduced size. No reduced configuration has
 been defined yet. The buffer cannot get below that size through its
 parameters, because its line width (``QPS_LINE_BITS``) and its bank count
-(``QPS_BANKS``) are package constants and not parameters. The ingress units
+(``QPS_BANKS``) are package constants and not parameters. The x8 ingress
 and every unit of the accelerator build have not been synthesized alone.
 
 Gate-level checks
