@@ -990,7 +990,8 @@ of them are past the size that the flow routes in a working session here
    * - ``storage:qps_buffer``
      - 298,455 (32 macros fakeram7_64x256)
      - 5,394
-     - Stopped in the floorplan step, before macro placement
+     - Floorplan done (460.3 um square, 40% utilization); macro placement
+       stopped after 19 minutes without a result
    * - ``storage:qps_egress:0``
      - 90,762
      - 5,009
@@ -1090,3 +1091,13 @@ the RTL of the switch (the package ``qps_pkg`` is still compiled for the
 types of the testbench) and runs the ``smoke`` test with seed 1 and random
 initial state against the reference model. It passes like every other test,
 on exit status 0 and a line ``N passed, 0 failed``.
+
+Gate-level results
+^^^^^^^^^^^^^^^^^^
+
+Neither check has produced a result yet, so the gate-level sign-off is open
+for both builds. The storage netlist was being synthesized with the
+configuration of ``make synth``, and after 100 minutes on three busy cores
+its technology mapping was still running. The accelerator build has not been
+synthesized for these checks, and the Verilator build of the smoke test on a
+whole netlist has not been tried.
