@@ -976,9 +976,10 @@ extracted parasitics of the routed unit. The margin in ``syn/pnr.mk`` makes
 those repairs aim at 20 ps.
 
 Every other unit configuration has not been laid out. The table gives the
-cells after synthesis of those that ``make pnr`` synthesized, because most
-of them are past the size that the flow routes in a working session here
-(about 30,000 cells in an hour, and 18 GB for 60,000 cells).
+cells of those that were synthesized with ``syn/pnr.mk`` (the flow's
+``synth`` step, as ``make pnr`` runs it). Most of them are ten to a hundred
+times the size of a routing unit, whose layout took 50 minutes. The buffer floorplan was run with the
+flow's ``floorplan`` step and the same configuration.
 
 .. list-table::
    :header-rows: 1
