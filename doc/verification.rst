@@ -817,9 +817,9 @@ branches) are below 90%, although the totals meet it.
 Layout and gate-level checks
 ----------------------------
 
-The whole builds are too large for the layout flow on a 24 GB machine
-(850,549 and 588,221 cells after synthesis), so the block is laid out unit by
-unit. ``make pnr`` takes every unit configuration in turn through the stock
+The whole builds have 850,549 and 588,221 cells after ``make synth``, far
+past the 40,000 cells up to which a block is laid out whole, so the block is
+laid out unit by unit. ``make pnr`` takes every unit configuration in turn through the stock
 OpenROAD flow for ASAP7, from one configuration (``syn/pnr.mk``, which
 includes the synthesis and macro settings of ``syn/config.mk``) and one SDC
 (``syn/pnr_constraint.sdc``). It runs outside CI. You can pick units with
@@ -977,9 +977,10 @@ those repairs aim at 20 ps.
 
 Every other unit configuration has not been laid out. The table gives the
 cells of those that were synthesized with ``syn/pnr.mk`` (the flow's
-``synth`` step, as ``make pnr`` runs it). Most of them are ten to a hundred
-times the size of a routing unit, whose layout took 50 minutes. The buffer floorplan was run with the
-flow's ``floorplan`` step and the same configuration.
+``synth`` step, as ``make pnr`` runs it). They are six to a hundred times
+the size of a routing unit, whose layout took 50 minutes. The buffer
+floorplan was run with the flow's ``floorplan`` step and the same
+configuration.
 
 .. list-table::
    :header-rows: 1
@@ -1019,8 +1020,8 @@ flow's ``floorplan`` step and the same configuration.
      - Not laid out
 
 The buffer, the egress units, the x4 ingress and the containment unit are
-above 40,000 cells, so sign-off needs them at a reduced size. No reduced configuration has
-been defined yet. The buffer cannot get below that size through its
+above 40,000 cells, so sign-off needs them at a reduced size. No reduced
+configuration has been defined yet. The buffer cannot get below that size through its
 parameters, because its line width (``QPS_LINE_BITS``) and its bank count
 (``QPS_BANKS``) are package constants and not parameters. The x8 ingress
 and every unit of the accelerator build have not been synthesized alone.
