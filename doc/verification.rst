@@ -958,22 +958,39 @@ Slack is in ps, area in um2. Every figure in this table was printed by
      - 16.2, 0
      - 0
      - 0
+   * - ``storage:qps_route:0``, second attempt
+     - 3,043
+     - 352.3
+     - 19.5%
+     - 0
+     - 481.7, 0
+     - 18.5, 0
+     - 882.8, 0
+     - 26.2, 0
+     - 0
+     - 0
 
-Both routing units were laid out before ``HOLD_SLACK_MARGIN`` was added to
-``syn/pnr.mk``, with the flow's hold repair aiming at zero slack. The x4
-routing unit (port 1) meets every sign-off figure. Its die (44.6 um square)
-is set by its 1,281 port bits, of which the configuration snapshot takes
-1,125. Synthesis to the final step took 3,025 s on three cores of a shared
-machine, most of it in detailed routing (31 minutes, 2.4 GB).
+The x4 routing unit and the first attempt of the upstream routing unit were
+laid out before ``HOLD_SLACK_MARGIN`` was added to ``syn/pnr.mk``, with the
+flow's hold repair aiming at zero slack. The second attempt of the upstream
+routing unit ran from clock tree synthesis on with the margin, on the same
+placement. Both routing units meet every sign-off figure. The x4 routing
+unit (port 1) has not been laid out again with the margin.
 
-The upstream routing unit (port 0) misses hold at the slow corner by 0.09 ps
-on one path, from the input ``snap[650]`` to the flop ``decode_data[66]``.
-The path has the minimum input delay of 40 ps and two cells, and it arrives
+The die of a routing unit (44.6 um square) is set by its 1,281 port bits, of
+which the configuration snapshot takes 1,125. The x4 routing unit took
+3,025 s from synthesis to the final step on three cores of a shared machine,
+most of it in detailed routing (31 minutes, 2.4 GB).
+
+In its first attempt the upstream routing unit (port 0) missed hold at the
+slow corner by 0.09 ps on one path, from the input ``snap[650]`` to the flop
+``decode_data[66]``. The path has the minimum input delay of 40 ps and two cells, and it arrives
 at 103.50 ps against a clock latency of 90.51 ps and a hold time of 13.08 ps.
 The flow repairs hold after clock tree synthesis and after global routing,
 on estimated parasitics, and this path came out short only with the
 extracted parasitics of the routed unit. The margin in ``syn/pnr.mk`` makes
-those repairs aim at 20 ps.
+those repairs aim at 20 ps. The second attempt took 824 s from clock tree
+synthesis to the final step.
 
 Every other unit configuration has not been laid out. The table gives the
 cells of those that were synthesized with ``syn/pnr.mk`` (the flow's
@@ -1097,9 +1114,9 @@ on exit status 0 and a line ``N passed, 0 failed``.
 Gate-level results
 ^^^^^^^^^^^^^^^^^^
 
-Neither check has produced a result yet, so the gate-level sign-off is open
-for both builds. The storage netlist was being synthesized with the
-configuration of ``make synth``, and after 100 minutes on three busy cores
-its technology mapping was still running. The accelerator build has not been
+No run of ``make gls`` has finished on this tree, so the gate-level sign-off
+is open for both builds. The synthesis of the storage netlist with the
+configuration of ``make synth`` had run for 2.5 hours on a shared machine,
+and was still in technology mapping, when these results were written. The accelerator build has not been
 synthesized for these checks, and the Verilator build of the smoke test on a
 whole netlist has not been tried.
