@@ -1031,17 +1031,21 @@ configuration.
      - 19,074
      - 1,646
      - Not laid out
+   * - ``storage:qps_ingress:0``
+     - 62,746 (5 macros fakeregfile_128x64)
+     - 3,273
+     - Not laid out
    * - ``storage:qps_ingress:1``
      - 46,064 (5 macros fakeregfile_64x64)
      - 3,017
      - Not laid out
 
-The buffer, the egress units, the x4 ingress and the containment unit are
-above 40,000 cells, so sign-off needs them at a reduced size. No reduced
-configuration has been defined yet. The buffer cannot get below that size through its
-parameters, because its line width (``QPS_LINE_BITS``) and its bank count
-(``QPS_BANKS``) are package constants and not parameters. The x8 ingress
-and every unit of the accelerator build have not been synthesized alone.
+The buffer, the egress units, the ingress units and the containment unit
+are above 40,000 cells, so sign-off needs them at a reduced size. No reduced
+configuration has been defined yet. The buffer cannot get below that size
+through its parameters, because its line width (``QPS_LINE_BITS``) and its
+bank count (``QPS_BANKS``) are package constants and not parameters. No unit
+of the accelerator build has been synthesized alone.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
