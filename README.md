@@ -64,6 +64,19 @@ The following is built and runs at the top level of both builds:
 - Containment of a downstream port on surprise link-down, an armed poisoned
   write, receiver overflow, a malformed or truncated TLP, or an egress stall,
   with close, unwind, drain and answers to stranded requests.
+- Stale TLPs and a bounded reopen: every token records at enqueue whether its
+  port was open and, if not, the answer the port gave (UR, or CA while
+  contained with CPL_CA set). Stale TLPs are dropped or answered at the head,
+  also after the port has opened again, and never reach the new link, so a
+  stream of requests toward a removed drive cannot hold its port closed. The
+  stall timer counts only fresh TLPs.
+- Three spare header-store entries per class and a nullify reserve of lines
+  per ingress (31 lines per x8 port, 18 per x4 port), both derived from an
+  asserted free-latency bound of nullified entries, with strict priority of
+  nullified disposals over the lines that a drain hands back.
+- INTx messages of a lost link: an Assert_INTx or Deassert_INTx received
+  before the link-down or containment that cleared its port's wires never
+  changes a wire.
 
 ## Documents
 
