@@ -125,7 +125,7 @@ to the revision, and DR-21 to DR-25 were found in the revised plan.
    * - DR-21
      - Three nullified six-beat x8 TLPs held 16 or more uncounted lines against a nullify reserve of 9 lines per ingress, so a write within credits lost lines or the free lines fell below the bank reserve.
      - serious
-     - The nullify reserve of each ingress is derived from the same bound (24 lines for an x8 port, 12 for an x4 port) and taken from the shared pool. An assertion checks that the uncounted lines of each ingress stay within it.
+     - The nullify reserve of each ingress is derived from the same bound (31 lines for an x8 port, 18 for an x4 port) and taken from the shared pool. An assertion checks that the uncounted lines of each ingress stay within it.
      - Top-level test ``nullify_spares`` with the pool used up by grown reservations, the assertion in every run
    * - DR-22
      - A drain of a closed port handed hundreds of lines back to the one-line-per-cycle free port of the source ingress, so nullified entries waited behind them past the bound and a TLP within credits was dropped as OVERFLOW. In the accelerator build the healthy peer source was then contained.
