@@ -304,6 +304,12 @@ class qps_test_error_messages extends qps_directed_test;
       read_bridge(port, REG_SECONDARY_STATUS, value);
       check(value[30], $sformatf("port %0d: Received System Error is clear", port));
     end
+    // Send a gathered error message through a bridge with SERR# Enable clear
+    void'(send(2, new_message(MSG_GATHER, MSG_ERR_FATAL, device(2))));
+    expect_message(device(2), MSG_ERR_FATAL);
+    settle();
+    check_round("gathered error message");
+
     write_bridge(1, REG_SECONDARY_STATUS, 32'h4000_0000, 4'b1000);
     read_bridge(1, REG_SECONDARY_STATUS, value);
     check(!value[30], "port 1: Received System Error did not clear");

@@ -952,7 +952,8 @@ class qps_model extends qps_commit_hook;
           if (port == 0) return unsupported(result, tlp);
           if (tlp.msg_code inside {MSG_ERR_COR, MSG_ERR_NONFATAL, MSG_ERR_FATAL}) begin
             if (tlp.msg_code != MSG_ERR_COR) regs[port].set(REG_SECONDARY_STATUS, 30, 1, 1);
-            if (!bridge_serr(port)) return drop(result, REASON_ERROR_MSG, -1);
+            if (tlp.msg_routing() == MSG_TO_RC && !bridge_serr(port))
+              return drop(result, REASON_ERROR_MSG, -1);
           end
           result.port = 0;
           return result;
