@@ -4,9 +4,28 @@
 class qps_test_regs_byte_enables extends qps_directed_test;
   qps_reg_spec spec[NUM_PORTS];
   int compared;
+  int queued_answers;
 
   function new();
     super.new("regs_byte_enables");
+  endfunction
+
+  // Once a check has failed, the register reads that the model could not match stay expected, so
+  // every later settle would wait its full limit. Settles are cut short then, and the body stops
+  // at its next step.
+  function bit failing();
+    return qps_report::failed > 0;
+  endfunction
+
+  task settle(int limit = 50000, int idle_cycles = 100);
+    super.settle(failing() ? 2000 : limit, idle_cycles);
+  endtask
+
+  virtual function void on_delivered(int port, qps_tlp tlp);
+    super.on_delivered(port, tlp);
+    if (port == 0 && tlp.is_cpl() && tlp.requester_id == local_requester &&
+        tlp.tag >= 8'h80 && tlp.tag < 8'h86)
+      queued_answers++;
   endfunction
 
   // Bits a read can be compared on: neither port inputs nor bits that hardware sets
@@ -124,19 +143,35 @@ class qps_test_regs_byte_enables extends qps_directed_test;
 
   // Configuration requests still queued when the upstream link goes down get no completion
   task hot_reset_queue();
+    qps_rx_item reads[6];
     note("upstream link-down with configuration requests queued");
-    for (int i = 0; i < 6; i++)
-      void'(send(0, new_cfg(1'b0, 1'b0, make_id(qps_address_map::primary_bus, 0, 0), 4 * i, 4'hf,
-                            0, local_requester, 8'(8'h80 + i))));
-    env.wait_cycles(12);
+
+    // Hold the upstream transmit so that no completion can leave
+    env.dll[0].tx.stall = 1'b1;
+    queued_answers = 0;
+    foreach (reads[i])
+      reads[i] = send(0, new_cfg(1'b0, 1'b0, make_id(qps_address_map::primary_bus, 0, 0), 4 * i,
+                                 4'hf, 0, local_requester, 8'(8'h80 + i)));
+    foreach (reads[i]) env.wait_sent(reads[i], 2000);
+    env.wait_cycles(20);
+    foreach (reads[i])
+      check(reads[i].sent && !reads[i].aborted, $sformatf(
+            "configuration read %0d was not taken before the link-down", i));
+
+    // Take the link down with the reads queued, then bring it back
     env.dll[0].enable_link = 1'b0;
     while (env.dll[0].link_up) env.wait_cycles(1);
+    env.dll[0].tx.stall = 1'b0;
     env.flush_traffic();
     env.wait_cycles(50);
     env.dll[0].enable_link = 1'b1;
     env.wait_links_up(20000);
     configure();
     settle();
+    note($sformatf("%0d completions seen for the 6 queued reads", queued_answers));
+    check(queued_answers == 0, $sformatf(
+          "%0d of the 6 configuration reads queued at the link-down were answered",
+          queued_answers));
   endtask
 
   // Write-1-to-clear bits keep their value when their lane is off or they are written 0
@@ -208,6 +243,10 @@ class qps_test_regs_byte_enables extends qps_directed_test;
 
   virtual task body();
     configure();
+
+    // Run the link-down ahead of the register steps, which can stop the test early
+    hot_reset_queue();
+    if (failing()) return;
     special_values();
 
     // Start from the specification's reset values and the bus numbers that configure wrote
@@ -221,13 +260,20 @@ class qps_test_regs_byte_enables extends qps_directed_test;
     for (int port = 0; port < NUM_PORTS; port++) begin
       note($sformatf("write-1-to-clear bits of bridge %0d", port));
       w1c_lanes(port);
+      if (failing()) begin
+        note("stopping after the first failure");
+        return;
+      end
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
       note($sformatf("byte-enable sweep of bridge %0d", port));
       sweep(port);
+      if (failing()) begin
+        note("stopping after the first failure");
+        return;
+      end
     end
     settle();
-    hot_reset_queue();
     note($sformatf("%0d register reads compared with the specification", compared));
     check(compared > 100, "too few register reads were compared");
   endtask
