@@ -374,7 +374,6 @@ class qps_test_throughput_pool_drained extends qps_test_throughput;
   localparam int POOL_LOW = 8;
   localparam int POOL_HIGH = 24;
   localparam int STEP = 4;
-  localparam int GUARANTEED_LINES = 96;
   localparam int WRITE_BYTES = 256;
   localparam int DRIVE_POSTED_CREDITS = 64;
   localparam int STUCK_CYCLES = 600;
@@ -424,6 +423,8 @@ class qps_test_throughput_pool_drained extends qps_test_throughput;
     int start_consumed = rx.consumed_d[CLASS_P];
     int quiet = 0;
     int sent = 0;
+    int write_credits = WRITE_BYTES / 16;
+    int held_writes;
     bit [31:0] value;
     note($sformatf("drives hold their credits, port 0 sends %0d-byte writes while they fit",
                    WRITE_BYTES));
@@ -459,15 +460,29 @@ class qps_test_throughput_pool_drained extends qps_test_throughput;
     check(peak_allowance > minimum, $sformatf(
           "upstream posted data credits reached %0d, never above the minimum of %0d",
           peak_allowance, minimum));
+
+    // Check that the class grew until the pool ran low
+    check(peak_allowance >= minimum + STEP * (POOL_LINES - POOL_LOW + 1), $sformatf(
+          "upstream posted data credits reached %0d, short of the %0d at which the pool runs low",
+          peak_allowance, minimum + STEP * (POOL_LINES - POOL_LOW + 1)));
     check(peak_allowance <= minimum + STEP * POOL_LINES, $sformatf(
           "upstream posted data credits reached %0d, beyond the minimum plus the pool (%0d)",
           peak_allowance, minimum + STEP * POOL_LINES));
     check(peak_allowance <= maximum_data_credits(0, CLASS_P), $sformatf(
           "upstream posted data credits reached %0d, beyond the maximum of %0d",
           peak_allowance, maximum_data_credits(0, CLASS_P)));
-    check(peak_allocated > GUARANTEED_LINES, $sformatf(
-          "%0d lines allocated for held posted writes, not above the %0d guaranteed lines",
-          peak_allocated, GUARANTEED_LINES));
+
+    // Check that the held writes exceed the minimum and fill their lines
+    held_writes = sent - delivered_credits / write_credits;
+    note($sformatf("%0d writes held in the switch, %0d lines allocated", held_writes, peak_allocated));
+    check(held_writes * write_credits > minimum, $sformatf(
+          "%0d writes of %0d data credits held, not above the minimum of %0d",
+          held_writes, write_credits, minimum));
+    check(peak_allocated >= held_writes * write_credits / STEP &&
+          peak_allocated <= held_writes * (write_credits / STEP + 1), $sformatf(
+          "%0d lines allocated for %0d held writes, expected %0d to %0d",
+          peak_allocated, held_writes, held_writes * write_credits / STEP,
+          held_writes * (write_credits / STEP + 1)));
 
     // Release the drives; the returns shrink the class while the pool is low
     note("drives return their credits");
@@ -480,12 +495,14 @@ class qps_test_throughput_pool_drained extends qps_test_throughput;
     check(idle_allowance >= minimum, $sformatf(
           "upstream posted data credits at idle %0d, below the minimum of %0d",
           idle_allowance, minimum));
-    check(idle_allowance <= peak_allowance - STEP * (POOL_HIGH - POOL_LOW), $sformatf(
+
+    // Check that lines went back until the pool held its high mark, and no further
+    check(idle_allowance <= peak_allowance - STEP * (POOL_HIGH - POOL_LOW + 1), $sformatf(
           "upstream posted data credits at idle %0d, not %0d below the peak of %0d",
-          idle_allowance, STEP * (POOL_HIGH - POOL_LOW), peak_allowance));
-    check(idle_allowance > minimum, $sformatf(
-          "upstream posted data credits at idle %0d, so the pool is not held by the idle port",
-          idle_allowance));
+          idle_allowance, STEP * (POOL_HIGH - POOL_LOW + 1), peak_allowance));
+    check(idle_allowance >= minimum + STEP * (POOL_LINES - POOL_HIGH), $sformatf(
+          "upstream posted data credits at idle %0d, below the %0d kept once the pool holds %0d lines",
+          idle_allowance, minimum + STEP * (POOL_LINES - POOL_HIGH), POOL_HIGH));
     check_buffer(1'b1, "after the posted writes");
   endtask
 
