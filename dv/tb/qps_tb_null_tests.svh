@@ -6,7 +6,7 @@ class qps_test_nullify_spares extends qps_directed_test;
   localparam int RUN_LENGTH = 12;
 
   // Shared pool lines of the interface specification, section Credits and buffer
-  localparam int POOL_LINES = (NUM_DOWN == 4) ? 59 : 187;
+  localparam int POOL_LINES = (NUM_DOWN == 4) ? 28 : 166;
 
   bit [7:0] tag;
   int rounds;
