@@ -409,8 +409,10 @@ its kinds onto all three severities. The test runs these rounds:
 #. SERR# Enable set in Bridge Control of bridge 1 and clear in bridge 2.
    Drives 1 and 2 each send ERR_COR, ERR_NONFATAL and ERR_FATAL. The three
    messages of drive 1 leave on port 0, those of drive 2 are dropped with
-   ERROR_MSG records, and both bridges set Received System Error. After
-   Received System Error is cleared, an ERR_COR alone leaves it clear.
+   ERROR_MSG records, and both bridges set Received System Error. Drive 2
+   then sends an ERR_FATAL with routing 101 (gathered to the root complex),
+   which must leave on port 0 because SERR# Enable gates only routing 000.
+   After Received System Error is cleared, an ERR_COR alone leaves it clear.
 
 The test keeps its own account of the status bits, masks, severities and
 enables it has written, and from it counts the messages it expects per
@@ -438,7 +440,7 @@ the worst case of the spare count. Every port except the source first sends
 512-byte writes into a stalled egress, so its posted class grows until the
 shared pool runs low, and the round fails unless one of those classes stopped
 below its maximum and their pool lines add up to no more than the pool of
-the interface specification (59 lines in the storage build, 187 in the
+the interface specification (28 lines in the storage build, 166 in the
 accelerator build). The run then goes to egresses whose transmit ready is
 low in half the cycles, and every third write holds its last beat for 16, 24
 or 40 cycles so that its egress starts it before the nullified eop arrives.
@@ -462,6 +464,36 @@ containment drain hands the lines of the queued writes back to the source
 ingress while the nullified entries wait to be freed. Each round also requires
 the drive to be contained and, in the accelerator build, the source drive to
 stay uncontained.
+
+Shared pool
+-----------
+
+``throughput_pool_drained`` runs in the storage build. It lets the upstream
+posted class grow into the shared pool and then measures the read throughput
+as ``throughput`` does. The drives advertise 64 posted data credits and hold
+their credit returns, so once they are full the 256-byte writes that port 0
+sends stay in the switch. Port 0 sends a write whenever one fits its credits,
+until none has fit for 600 cycles. The class must then stand at least 84 and
+at most 112 data credits above its minimum of 256, because it grows until the
+pool of 28 lines holds fewer than 8 free lines. The switch must hold more
+writes than the minimum alone allows, and ALLOC_LINES in QPS_BUF_STATUS must
+lie between 4 and 5 lines per held write.
+
+Note that the 96 guaranteed lines of the class are not a bound the test can
+use. A held write of 256 bytes fills 4 lines, so even the whole pool cannot
+lift the allocated lines above 92.
+
+When the drives return their credits, the class gives lines back while the
+pool is low. At idle its data credits must be at least 68 below the peak,
+because the pool climbs from 7 free lines or fewer to 24. They must also stay
+at least 16 above the minimum, which are the 4 lines the class keeps once the
+pool holds 24 free lines.
+
+The storage run on seed 1 fails the last of these checks and is listed in
+``dv/known_failing.txt``. In that run, started alone with the build and
+arguments of ``make test``, the class grows to 340 data credits (21 pool lines,
+84 lines allocated for 21 held writes) and shrinks to 268 at idle, so it gives
+18 lines back and the pool ends with 25 free lines instead of 24.
 
 Ordering cover points
 ---------------------
@@ -1150,8 +1182,8 @@ test.
        UR, CA (with the requester on either side), poisoned and error events
        and then written through the other lanes, as zeros and as ones.
        Arbitration weights of 0, Max_Payload_Size codes above 512 bytes, a
-       stall timeout above 24 bits, and an upstream link-down 12 cycles after
-       six configuration reads.
+       stall timeout above 24 bits, and an upstream link-down with six
+       configuration reads queued behind a stalled upstream transmit.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1357,12 +1389,15 @@ Both reports hit 60 of 60 cover points. The exclusions alone, over the 120
 previous runs, already lift every unit above 90% (routing 93.8% of branches,
 configuration 99.6%), and the routing tests then reach every remaining
 routing point. The one unhit configuration branch is the discard of
-configuration requests queued at a hot reset. ``regs_byte_enables`` takes the
-upstream link down 12 cycles after it hands six configuration reads to the
-port model, which was too early for any of them to be queued, so that arm is
-still not reached. The other unhit points are in the containment, egress and
-ingress units and were not gone through, apart from the Signaled Target Abort
-arm of the containment unit described below.
+configuration requests queued at a hot reset. In the runs of these figures,
+``regs_byte_enables`` took the upstream link down 12 cycles after it handed
+six configuration reads to the port model, which was too early for any of
+them to be queued. The test now stalls the upstream transmit, waits until the
+switch has taken all six reads and then takes the link down, and it fails if
+any of them is answered. ``make coverage`` has not been run again since that
+change, so the figures above do not include it. The other unhit points are in
+the containment, egress and ingress units and were not gone through, apart
+from the Signaled Target Abort arm of the containment unit described below.
 
 The error signalling points (``message_err_cor``, ``message_err_fatal`` and
 ``error_message_forwarded``) are hit by ``error_messages`` alone, and
@@ -1385,10 +1420,11 @@ specification. They stay in the suite as known failures
   Status register of bridge k clear. Port 0 lies on the primary side of
   bridge k, so the specification sets that bit, and the arm of the
   containment unit that sets it (``qps_contain.sv`` lines 180 and 181) is
-  still never taken. The model keeps waiting for the register reads it
-  predicted, so every later settle of the test waits its full 50,000 cycles.
-  The accelerator run took 448,205 cycles, and the storage run did not
-  finish within the 900 s limit on the ``-O0`` build.
+  still never taken. The test stops at the next step after the first
+  failure and cuts its settles to 2,000 cycles once a check has failed,
+  because the model keeps waiting for the register reads it predicted. The
+  storage run on seed 1, started alone with the build and arguments of
+  ``make test``, ends at cycle 8,338 after 8 s.
 * ``route_bridge_id``: the UR for a poisoned configuration write to a
   downstream bridge carries the ID of the upstream bridge, and the model
   expects the ID of the bridge the write was aimed at. The Completions table
