@@ -57,7 +57,7 @@ module qps_ingress_rx
   // Decode helpers
   function automatic logic type_legal(logic [2:0] fmt, logic [4:0] tlp_type);
     if (fmt[2]) return 1'b0;
-    if (tlp_type[4:3] == 2'b10) return fmt[0];
+    if (tlp_type[4:3] == 2'b10) return fmt[0] && tlp_type[2:1] != 2'b11;
     case (tlp_type)
       5'b00000: return 1'b1;
       5'b00001: return !fmt[1];
