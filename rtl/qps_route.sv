@@ -12,6 +12,7 @@ module qps_route
     input  logic                    clk,
     input  logic                    rst_n,
     input  qps_snap_t               snap,
+    input  logic       [       7:0] upstream_bus,
     input  logic       [NPORTS-1:0] port_open,
     input  route_req_t              route_req,
     output route_rsp_t              route_rsp,
@@ -193,7 +194,7 @@ module qps_route
     decode_next.device_zero = decode_next.device == 5'd0;
     decode_next.function_zero = qps_hdr_dw(hdr, 2) [18:16] == 3'd0;
     decode_next.device_exists = 32'(decode_next.device) < NPORTS - 1;
-    decode_next.id_is_upstream_bridge = route_bus == snap[0].pri_bus
+    decode_next.id_is_upstream_bridge = route_bus == upstream_bus
         && decode_next.device_zero && decode_next.function_zero;
 
     if (tlp_fmt[2]) decode_next.kind = KIND_OTHER;
@@ -341,10 +342,10 @@ module qps_route
           if (!FROM_UP) begin
             unsupported = 1'b1;
           end else if (candidate_q.id_internal) begin
-            if (candidate_q.device_exists && candidate_q.function_zero
-                && !candidate_q.poisoned_write) begin
-              rsp_next.target = QPS_TGT_CONFIG;
+            if (candidate_q.device_exists && candidate_q.function_zero) begin
               rsp_next.bridge = QPS_PORT_W'(candidate_q.device) + 1'b1;
+              if (candidate_q.poisoned_write) unsupported = 1'b1;
+              else rsp_next.target = QPS_TGT_CONFIG;
             end else begin
               unsupported = 1'b1;
             end

@@ -39,12 +39,16 @@ module qps_tb_route;
     C_DROP_ACCESS,
     C_DROP_ERROR_MSG,
     C_CONSUME,
+    C_LOCAL_UPSTREAM_ID,
+    C_PRIMARY_BUS_ID,
+    C_UR_POISONED_CONFIG,
     C_COUNT
   } category_e;
 
   logic clk;
   logic rst_n;
   qps_snap_t snap;
+  logic [7:0] upstream_bus;
   logic [STORAGE_PORTS-1:0] port_open;
   qps_route_req_t route_req;
   qps_route_rsp_t storage_rsp[STORAGE_PORTS];
@@ -61,6 +65,7 @@ module qps_tb_route;
 
   qps_route_req_t req_history[HISTORY];
   qps_snap_t snap_history[HISTORY];
+  logic [7:0] upstream_bus_history[HISTORY];
   logic [STORAGE_PORTS-1:0] open_history[HISTORY];
 
   // Devices under test
@@ -72,6 +77,7 @@ module qps_tb_route;
         .clk(clk),
         .rst_n(rst_n),
         .snap(snap),
+        .upstream_bus(upstream_bus),
         .port_open(port_open),
         .route_req(route_req),
         .route_rsp(storage_rsp[p]),
@@ -87,6 +93,7 @@ module qps_tb_route;
         .clk(clk),
         .rst_n(rst_n),
         .snap(snap),
+        .upstream_bus(upstream_bus),
         .port_open(port_open[ACCEL_PORTS-1:0]),
         .route_req(route_req),
         .route_rsp(accel_rsp[p]),
@@ -128,8 +135,11 @@ module qps_tb_route;
     return bus >= b.sec_bus && bus <= b.sub_bus;
   endfunction
 
+  // The upstream bridge answers to the bus captured from its last Type 0 write (own_bus), which
+  // need not equal its Primary Bus Number register
   function automatic qps_route_rsp_t ref_route(qps_cfg_t cfg, int port, logic [127:0] hdr,
-                                               qps_snap_t s, logic [4:0] open);
+                                               qps_snap_t s, logic [7:0] own_bus,
+                                               logic [4:0] open);
     qps_route_rsp_t r;
     logic [31:0] dw[4];
     logic [2:0] fmt;
@@ -215,9 +225,9 @@ module qps_tb_route;
       if (port != 0) begin
         outcome = O_UNSUPPORTED;
       end else if (bus == s[0].sec_bus) begin
-        if (int'(dev) < n && fn == 0 && !poisoned_write) begin
-          outcome  = O_CONFIG;
+        if (int'(dev) < n && fn == 0) begin
           r.bridge = QPS_PORT_W'(dev + 1);
+          if (!poisoned_write) outcome = O_CONFIG;
         end
       end else begin
         for (int k = n; k >= 1; k--) if (bus == s[k].sec_bus) dst = k;
@@ -253,7 +263,7 @@ module qps_tb_route;
       if (port == 0) begin
         for (int k = n; k >= 1; k--) if (in_bus_range(s[k], bus)) dst = k;
         if (dst >= 0) outcome = O_PORT;
-        else if (bus == s[0].sec_bus || (bus == s[0].pri_bus && dev == 0 && fn == 0))
+        else if (bus == s[0].sec_bus || (bus == own_bus && dev == 0 && fn == 0))
           outcome = O_LOCAL;
       end else if (bus == s[0].sec_bus) begin
         outcome = O_LOCAL;
@@ -414,6 +424,12 @@ module qps_tb_route;
     return s;
   endfunction
 
+  // Keep the captured bus apart from the Primary Bus Number most of the time
+  function automatic logic [7:0] random_upstream_bus(qps_snap_t s);
+    if ($urandom_range(0, 3) == 0) return s[0].pri_bus;
+    return 8'($urandom);
+  endfunction
+
   // Pick an address inside a window of a random bridge, or anywhere
   function automatic logic [63:0] random_address(qps_snap_t s, bit wide);
     int k = $urandom_range(0, QPS_MAX_PORTS - 1);
@@ -431,15 +447,16 @@ module qps_tb_route;
     return addr;
   endfunction
 
-  function automatic logic [7:0] random_bus(qps_snap_t s);
+  function automatic logic [7:0] random_bus(qps_snap_t s, logic [7:0] own_bus);
     int k = $urandom_range(0, QPS_MAX_PORTS - 1);
     case ($urandom_range(
-        0, 5
+        0, 6
     ))
       0, 1: return s[k].sec_bus;
       2: return s[k].sub_bus;
       3: return s[k].sec_bus + 8'($urandom_range(0, 3));
       4: return s[k].pri_bus;
+      5: return own_bus;
       default: return 8'($urandom);
     endcase
   endfunction
@@ -450,7 +467,7 @@ module qps_tb_route;
     return hdr;
   endfunction
 
-  function automatic logic [127:0] random_header(qps_snap_t s);
+  function automatic logic [127:0] random_header(qps_snap_t s, logic [7:0] own_bus);
     logic [31:0] dw[4];
     logic [2:0] fmt;
     logic [4:0] typ;
@@ -492,7 +509,7 @@ module qps_tb_route;
     dw[0][31:29] = fmt;
     dw[0][28:24] = typ;
     dw[1][7:0] = code;
-    dw[1][31:24] = random_bus(s);
+    dw[1][31:24] = random_bus(s, own_bus);
     addr = random_address(s, fmt[0]);
     if (fmt[0]) begin
       dw[2] = addr[63:32];
@@ -502,7 +519,7 @@ module qps_tb_route;
     end
     if (typ inside {T_CFG0, T_CFG1, T_CPL, T_CPL_LOCKED} || (typ[4:3] == 2'b10 && typ[2:0] == 3'b010))
     begin
-      dw[2][31:24] = random_bus(s);
+      dw[2][31:24] = random_bus(s, own_bus);
       if ($urandom_range(0, 1) == 0) dw[2][23:19] = '0;
       else if ($urandom_range(0, 1) == 0) dw[2][23:19] = 5'($urandom_range(0, 5));
       if ($urandom_range(0, 3) != 0) dw[2][18:16] = '0;
@@ -540,6 +557,24 @@ module qps_tb_route;
     coverage[build][c]++;
   endfunction
 
+  // Count the ID and poisoned configuration cases that the main categories lump together
+  function automatic void count_special(int build, int port, logic [127:0] hdr, qps_snap_t s,
+                                        logic [7:0] own_bus, qps_route_rsp_t r);
+    logic [31:0] dw0 = header_dw(hdr, 0);
+    logic [31:0] dw2 = header_dw(hdr, 2);
+    bit upstream_id = port == 0 && !dw0[31] && dw0[28:24] == 5'b10010 && dw2[23:16] == 8'h00
+        && dw2[31:24] != s[0].sec_bus;
+    if (upstream_id && dw2[31:24] == own_bus && dw2[31:24] != s[0].pri_bus
+        && r.target == QPS_TGT_CONSUME)
+      coverage[build][C_LOCAL_UPSTREAM_ID]++;
+    if (upstream_id && dw2[31:24] == s[0].pri_bus && dw2[31:24] != own_bus
+        && r.target == QPS_TGT_DROP)
+      coverage[build][C_PRIMARY_BUS_ID]++;
+    if (dw0[28:24] == T_CFG1 && dw0[30] && dw0[14] && r.target == QPS_TGT_UR && r.bridge != 0
+        && dw2[31:24] == s[0].sec_bus)
+      coverage[build][C_UR_POISONED_CONFIG]++;
+  endfunction
+
   // ERR_NONFATAL or ERR_FATAL routed to the root complex from a downstream port
   function automatic bit ref_system_error(int port, qps_route_req_t req);
     logic [31:0] dw0 = header_dw(req.hdr, 0);
@@ -563,7 +598,7 @@ module qps_tb_route;
 
   function automatic void check_one(string name, int build, qps_cfg_t cfg, int port,
                                     qps_route_rsp_t actual, qps_route_req_t req, qps_snap_t s,
-                                    logic [4:0] open);
+                                    logic [7:0] own_bus, logic [4:0] open);
     qps_route_rsp_t expected;
     if (!req.valid) begin
       if (actual.valid) begin
@@ -572,10 +607,11 @@ module qps_tb_route;
       end
       return;
     end
-    expected = ref_route(cfg, port, req.hdr, s, open);
+    expected = ref_route(cfg, port, req.hdr, s, own_bus, open);
     if (actual === expected) begin
       passed++;
       count_category(build, port, expected);
+      count_special(build, port, req.hdr, s, own_bus, expected);
     end else begin
       failed++;
       if (failed <= 20) begin
@@ -606,10 +642,12 @@ module qps_tb_route;
     for (int i = 0; i < HISTORY; i++) begin
       req_history[i]  = '0;
       snap_history[i] = '0;
+      upstream_bus_history[i] = '0;
       open_history[i] = '0;
     end
     route_req = '0;
     snap = random_snap();
+    upstream_bus = random_upstream_bus(snap);
     port_open = '1;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -628,12 +666,12 @@ module qps_tb_route;
         open_slot = (cycle - 1) % HISTORY;
         for (int p = 0; p < STORAGE_PORTS; p++) begin
           check_one("storage", 0, QPS_CFG_STORAGE, p, storage_rsp[p], req_history[back],
-                    snap_history[back], open_history[open_slot]);
+                    snap_history[back], upstream_bus_history[back], open_history[open_slot]);
           check_system_error("storage", p, storage_system_error[p], req_history[back]);
         end
         for (int p = 0; p < ACCEL_PORTS; p++) begin
           check_one("accel", 1, QPS_CFG_ACCEL, p, accel_rsp[p], req_history[back],
-                    snap_history[back], open_history[open_slot]);
+                    snap_history[back], upstream_bus_history[back], open_history[open_slot]);
           check_system_error("accel", p, accel_system_error[p], req_history[back]);
         end
       end
@@ -649,6 +687,7 @@ module qps_tb_route;
 
       // Drive the next request
       if ($urandom_range(0, 199) == 0) snap = random_snap();
+      if ($urandom_range(0, 99) == 0) upstream_bus = random_upstream_bus(snap);
       if ($urandom_range(0, 15) == 0) begin
         int k;
         k = $urandom_range(0, QPS_MAX_PORTS - 1);
@@ -658,9 +697,10 @@ module qps_tb_route;
 
       // The first cycle after the reset always carries a request
       route_req.valid = rst_n && (cycle == reset_at + 2 || $urandom_range(0, 9) != 0);
-      route_req.hdr = random_header(snap);
+      route_req.hdr = random_header(snap, upstream_bus);
       req_history[slot] = route_req;
       snap_history[slot] = snap;
+      upstream_bus_history[slot] = upstream_bus;
       open_history[slot] = port_open;
 
       if (cycle % 10000 == 0)
@@ -683,7 +723,10 @@ module qps_tb_route;
         "drop unexpected completion",
         "drop access",
         "drop error message",
-        "consume"
+        "consume",
+        "local by upstream bridge ID",
+        "primary bus ID not claimed",
+        "UR of poisoned config write"
     };
     for (int b = 0; b < BUILDS; b++) begin
       for (int c = 0; c < C_COUNT; c++) begin
