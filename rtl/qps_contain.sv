@@ -45,6 +45,10 @@ module qps_contain
     input gen_req_t          answer_req   [NPORTS],
     input logic [NPORTS-1:0] system_error_rx,
 
+    // Answers of each egress to requests toward its closed port
+    input gen_req_t egress_answer      [NPORTS],
+    input logic     egress_answer_ready[NPORTS],
+
     // Error reporting with the configuration unit
     input  logic [NPORTS-1:0][           4:0]    report_enable,
     output logic [NPORTS-1:0][QPS_STATUS_EVENTS-1:0] status_event,
@@ -180,6 +184,16 @@ module qps_contain
         if ((answer_req[p].bridge == '0) ? (p == 0) : (32'(answer_req[p].bridge) != p))
           status_set[answer_req[p].bridge][QPS_EV_TARGET_ABORT] = 1'b1;
         else status_set[answer_req[p].bridge][QPS_EV_SEC_TARGET_ABORT] = 1'b1;
+      end
+    end
+
+    // Signaled Target Abort of bridge k for a CA answered toward closed port k
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      if (egress_answer[p].valid && egress_answer_ready[p]
+          && egress_answer[p].status == QPS_CPL_CA) begin
+        if ((p == 0) ? (egress_answer[p].src == '0) : (32'(egress_answer[p].src) != p))
+          status_set[p][QPS_EV_TARGET_ABORT] = 1'b1;
+        else status_set[p][QPS_EV_SEC_TARGET_ABORT] = 1'b1;
       end
     end
 

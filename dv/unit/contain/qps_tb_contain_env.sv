@@ -84,6 +84,8 @@ module qps_tb_contain_env
   logic msg_req_ready;
   logic [NPORTS-1:0][4:0] report_enable;
   qps_gen_req_t answer_req[NPORTS];
+  qps_gen_req_t egress_answer[NPORTS];
+  logic egress_answer_ready[NPORTS];
   logic [NPORTS-1:0] system_error_rx;
   logic [NPORTS-1:0][QPS_STATUS_EVENTS-1:0] status_event;
   logic [NPORTS-1:0][3:0] error_detected;
@@ -108,6 +110,8 @@ module qps_tb_contain_env
   logic msg_req_ready_q;
   logic [NPORTS-1:0][4:0] report_enable_q;
   qps_gen_req_t answer_req_q[NPORTS];
+  qps_gen_req_t egress_answer_q[NPORTS];
+  logic egress_answer_ready_q[NPORTS];
   logic [NPORTS-1:0] system_error_rx_q;
 
   always @(posedge clk) begin
@@ -126,6 +130,8 @@ module qps_tb_contain_env
     msg_req_ready_q = msg_req_ready;
     report_enable_q = report_enable;
     answer_req_q = answer_req;
+    egress_answer_q = egress_answer;
+    egress_answer_ready_q = egress_answer_ready;
     system_error_rx_q = system_error_rx;
   end
 
@@ -165,6 +171,8 @@ module qps_tb_contain_env
       .msg_req_ready(msg_req_ready_q),
       .answer_req(answer_req_q),
       .system_error_rx(system_error_rx_q),
+      .egress_answer(egress_answer_q),
+      .egress_answer_ready(egress_answer_ready_q),
       .report_enable(report_enable_q),
       .status_event(status_event),
       .poison_drop(poison_drop),
@@ -189,6 +197,7 @@ module qps_tb_contain_env
   logic         [NPORTS-1:0][7:0] held_error_set;
   logic         [NPORTS-1:0][QPS_STATUS_EVENTS-1:0] expected_status;
   int unsigned                    status_events;
+  int unsigned                    egress_aborts  [2];
   bit                             prev_msg_valid;
   bit                             prev_msg_taken;
   bit                             prev_fc_enable [ NPORTS];
@@ -340,6 +349,8 @@ module qps_tb_contain_env
     system_error_rx <= '0;
     for (int unsigned p = 0; p < NPORTS; p++) begin
       answer_req[p] <= '0;
+      egress_answer[p] <= '0;
+      egress_answer_ready[p] <= 1'b0;
       report_enable[p] <= 5'($urandom);
     end
   endtask
@@ -596,6 +607,16 @@ module qps_tb_contain_env
       if (ingress_log_q[p].valid && ingress_log_q[p].reason == QPS_RSN_POISONED)
         expected_status[p][(p == 0) ? QPS_EV_PARITY : QPS_EV_SEC_PARITY] = 1'b1;
     end
+
+    // An egress answers for its own closed port, and only a taken CA counts
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      qps_gen_req_t answer = egress_answer_q[p];
+      if (answer.valid && egress_answer_ready_q[p] && answer.status == QPS_CPL_CA) begin
+        bit primary = (p == 0) ? (answer.src == 0) : (answer.src != p);
+        expected_status[p][primary ? QPS_EV_TARGET_ABORT : QPS_EV_SEC_TARGET_ABORT] = 1'b1;
+        egress_aborts[primary]++;
+      end
+    end
     for (int unsigned p = 0; p < NPORTS; p++)
       if (expected_status[p] != '0) status_events++;
   endtask
@@ -756,6 +777,21 @@ module qps_tb_contain_env
         end
         answer_req[p] <= answer;
       end
+
+      // Answers of the egress toward a closed port, held until taken
+      begin
+        qps_gen_req_t answer = egress_answer_q[p];
+        if (!answer.valid || egress_answer_ready_q[p]) begin
+          answer = '0;
+          if ($urandom_range(0, 40) == 0) begin
+            answer.valid = 1'b1;
+            answer.status = ($urandom_range(0, 1) != 0) ? QPS_CPL_UR : QPS_CPL_CA;
+            answer.src = QPS_PORT_W'($urandom_range(0, NPORTS - 1));
+          end
+        end
+        egress_answer[p] <= answer;
+        egress_answer_ready[p] <= $urandom_range(0, 2) != 0;
+      end
       system_error_rx[p] <= $urandom_range(0, 150) == 0;
     end
     msg_req_ready <= $urandom_range(0, 2) != 0;
@@ -900,6 +936,7 @@ module qps_tb_contain_env
     messages = 0;
     full_seen = 0;
     status_events = 0;
+    egress_aborts = '{0, 0};
     prev_link0 = 1'b0;
     cycle = 0;
     rst_n = 1'b0;
@@ -950,6 +987,9 @@ module qps_tb_contain_env
       for (int unsigned k = 0; k < KINDS; k++)
         check(!bridges[p].pending[k], $sformatf("message of port %0d kind %0d still owed", p, k));
     check(status_events > 100, $sformatf("only %0d status events", status_events));
+    check(egress_aborts[0] > 0 && egress_aborts[1] > 0, $sformatf(
+          "egress CA answers: %0d with the requester on the secondary side, %0d on the primary side",
+          egress_aborts[0], egress_aborts[1]));
     check(containments > 20 && releases > 5 && surprises > 0 && messages > 20 && full_seen > 0,
           $sformatf(
           "too little activity: %0d containments, %0d releases, %0d surprises, %0d messages",
