@@ -33,6 +33,7 @@ module qps_tb_config_env
     C_INTX_MESSAGE,
     C_MSI,
     C_BUS_CAPTURE,
+    C_BUS_APART,
     C_COUNT
   } category_e;
 
@@ -450,6 +451,16 @@ module qps_tb_config_env
       if (cfg_req.reg_dw == 'h42) cfg_req.data[10] = 1'b1;
     end
     cfg_bus = 8'($urandom);
+
+    // Write a Primary Bus Number to the upstream bridge that differs from the bus it is
+    // addressed on, which it must keep as its own bus
+    if ($urandom_range(0, 99) == 0) begin
+      cfg_req.bridge = '0;
+      cfg_req.write = 1'b1;
+      cfg_req.reg_dw = 10'h006;
+      cfg_req.byte_enable[0] = 1'b1;
+      cfg_req.data[7:0] = cfg_bus ^ 8'($urandom_range(1, 255));
+    end
     cfg_req.bus = cfg_bus;
     outstanding_bus.push_back(cfg_bus);
     entry++;
@@ -552,7 +563,9 @@ module qps_tb_config_env
       cycle++;
       status_event = '0;
       intx_evt.valid = 1'b0;
-      watchdog = (outstanding.size() == 0) ? 0 : watchdog + 1;
+      // Hold the watchdog while this testbench refuses a completion, because a ready bias of 0
+      // can stall the reply for longer than the limit
+      watchdog = (outstanding.size() == 0 || (gen_req.valid && !gen_req_ready)) ? 0 : watchdog + 1;
       if (watchdog > 2000) begin
         $display("FAIL %s: no completion for 2000 cycles", NAME);
         failed++;
@@ -668,6 +681,8 @@ module qps_tb_config_env
           bus_model[b] = bus;
           check(bridge_bus[b] == bus, $sformatf("bus number captured by bridge %0d", b));
           coverage[C_BUS_CAPTURE]++;
+          if (b == 0 && dw == 6 && head.byte_enable[0] && head.data[7:0] != bus)
+            coverage[C_BUS_APART]++;
           coverage[remote[dw]?C_REMOTE_WRITE : C_WRITE]++;
         end else begin
           logic [31:0] expected;
@@ -775,6 +790,8 @@ module qps_tb_config_env
         "config %s: %0d status events, %0d containment events, %0d INTx messages, %0d MSIs, %0d bus captures",
         NAME, coverage[C_STATUS_EVENT], coverage[C_CONTAIN_EVENT], coverage[C_INTX_MESSAGE],
         coverage[C_MSI], coverage[C_BUS_CAPTURE]);
+    $display("config %s: %0d Primary Bus Numbers written apart from the captured bus", NAME,
+             coverage[C_BUS_APART]);
     for (int c = 0; c < C_COUNT; c++) begin
       if (coverage[c] == 0) begin
         failed++;
