@@ -406,6 +406,18 @@ module qps_contain
 
   assert property (@(posedge clk) disable iff (!rst_n) switch_reset |-> fc_enable == '0)
   else $error("qps_contain: credits enabled during a switch reset");
+
+  // Egress answers
+  for (genvar p = 0; p < NPORTS; p++) begin : g_egress_answer_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+        egress_answer[p].valid |-> 32'(egress_answer[p].src) != p)
+    else $error("qps_contain: egress answer to a request of its own port");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        egress_answer[p].valid && egress_answer_ready[p] && egress_answer[p].status == QPS_CPL_CA
+        |=> status_event[p][QPS_EV_TARGET_ABORT] || status_event[p][QPS_EV_SEC_TARGET_ABORT])
+    else $error("qps_contain: CA answer without Signaled Target Abort");
+  end
 `endif
 
 endmodule

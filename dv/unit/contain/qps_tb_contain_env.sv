@@ -786,7 +786,7 @@ module qps_tb_contain_env
           if ($urandom_range(0, 40) == 0) begin
             answer.valid = 1'b1;
             answer.status = ($urandom_range(0, 1) != 0) ? QPS_CPL_UR : QPS_CPL_CA;
-            answer.src = QPS_PORT_W'($urandom_range(0, NPORTS - 1));
+            answer.src = QPS_PORT_W'((p + $urandom_range(1, NPORTS - 1)) % NPORTS);
           end
         end
         egress_answer[p] <= answer;
