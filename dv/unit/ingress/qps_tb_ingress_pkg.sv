@@ -166,6 +166,7 @@ package qps_tb_ingress_pkg;
     int seen_shrink;
     int seen_nullified_tail;
     int seen_cfg;
+    int sent_reserved_route;
     int seen_ur;
     int seen_self_close;
 
@@ -399,7 +400,7 @@ package qps_tb_ingress_pkg;
       bad_kind = 0;
       if (errors && chance(5)) begin
         t.hdr_bad = 1'b1;
-        bad_kind  = int'(urange(0, 3));
+        bad_kind  = int'(urange(0, 4));
         case (bad_kind)
           0: begin
             kind = 0;
@@ -420,11 +421,18 @@ package qps_tb_ingress_pkg;
             length = 8;
             addr_dw = 1020;
           end
-          default: begin
+          3: begin
             kind = 6;
             fmt = 0;
             tlp_type = 5'b00100;
             length = 2;
+          end
+          default: begin
+            kind = chance(50) ? 4 : 5;
+            fmt = (kind == 5) ? 3 : 1;
+            tlp_type = 5'b10110 | int'(urange(0, 1));
+            length = 1;
+            sent_reserved_route++;
           end
         endcase
       end
@@ -1422,6 +1430,8 @@ package qps_tb_ingress_pkg;
       check(seen_live_read > 0, "run reached reads before the tail");
       check(seen_ingress_free > 0, "run reached ingress line frees");
       check(seen_ur > 0 && seen_cfg > 0, "run reached UR and configuration answers");
+      $display("[%s] messages with reserved routing %0d", name, sent_reserved_route);
+      check(sent_reserved_route > 0, "run sent messages with routing 110 or 111");
     endfunction
   endclass
 
