@@ -1504,30 +1504,23 @@ The error signalling points (``message_err_cor``, ``message_err_fatal`` and
 ``truncated_tlp``.
 
 The closing tests found three faults of the switch and one gap of the
-specification. They stay in the suite as known failures
-(``dv/known_failing.txt``):
+specification, all fixed since:
 
-* ``route_ids``: a Msg or MsgD with routing 110 or 111 is dropped as
-  UNSUPPORTED, where the receive checks make it MALFORMED. The type check of
-  the ingress tests only Fmt bit 0 for a Type of 10rrr.
-* ``route_bridge_id``: with the Primary Bus Number of the upstream bridge
-  moved away from the bus number it captured, an ID-routed message to the
-  captured ID is dropped as UNSUPPORTED and one to the Primary Bus Number is
-  consumed. The specification makes the captured ID local.
+* ``route_ids``: a Msg or MsgD with routing 110 or 111 was dropped as
+  UNSUPPORTED, where the receive checks make it MALFORMED, because the type
+  check of the ingress tested only Fmt bit 0 for a Type of 10rrr.
+* ``route_bridge_id``: routing took an ID-routed message as local by the
+  Primary Bus Number of the upstream bridge instead of the bus number it
+  captured. The UR for a poisoned configuration write to a downstream bridge
+  carried the ID of the upstream bridge. The specification (Configuration
+  accesses) now gives the ID of the bridge the write addresses.
 * ``regs_byte_enables``: a CA answer of downstream bridge k to a read from
-  port 0 toward its contained port leaves Signaled Target Abort in the
-  Status register of bridge k clear. Port 0 lies on the primary side of
-  bridge k, so the specification sets that bit, and the arm of the
-  containment unit that sets it (``qps_contain.sv`` lines 180 and 181) is
-  still never taken. The test stops at the next step after the first
-  failure and cuts its settles to 2,000 cycles once a check has failed,
-  because the model keeps waiting for the register reads it predicted. The
-  storage run on seed 1, started alone with the build and arguments of
-  ``make test``, ends at cycle 8,338 after 8 s.
-* ``route_bridge_id``: the UR for a poisoned configuration write to a
-  downstream bridge carries the ID of the upstream bridge, and the model
-  expects the ID of the bridge the write was aimed at. The Completions table
-  of the interface specification does not say which row applies.
+  port 0 toward its contained port left Signaled Target Abort in the Status
+  register of bridge k clear. The containment unit now sees the answers of
+  every egress and sets the bit. The test stops at the next step after the
+  first failure and cuts its settles to 2,000 cycles once a check has
+  failed, because the model keeps waiting for the register reads it
+  predicted.
 
 Layout and gate-level checks
 ----------------------------
