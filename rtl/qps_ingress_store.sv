@@ -145,6 +145,8 @@ module qps_ingress_store
   logic [QPS_ENTRY_W-1:0] slow_entry;
   logic uncounted_pick;
   logic [QPS_ENTRY_W-1:0] uncounted_entry;
+  logic uncounted_later;
+  logic [QPS_ENTRY_W-1:0] null_last_entry;
 
   typedef enum logic [1:0] {
     SLOW_IDLE,
@@ -168,6 +170,7 @@ module qps_ingress_store
     slow_entry = '0;
     uncounted_pick = 1'b0;
     uncounted_entry = '0;
+    uncounted_later = 1'b0;
     for (int e = NENT - 1; e >= 0; e--) begin
       if (ready_map[e] && fast_map[e]) begin
         fast_pick  = 1'b1;
@@ -178,9 +181,12 @@ module qps_ingress_store
           slow_pick  = 1'b1;
           slow_entry = QPS_ENTRY_W'(e);
         end
-        if (!counted[e] && null_room) begin
+        // Rotate past the last nullified pick. A fixed order let a run that reuses entries pass
+        // over the highest one until it was held far beyond its bound.
+        if (!counted[e] && null_room && (!uncounted_later || e > int'(null_last_entry))) begin
           uncounted_pick  = 1'b1;
           uncounted_entry = QPS_ENTRY_W'(e);
+          uncounted_later = e > int'(null_last_entry);
         end
       end
     end
@@ -355,9 +361,11 @@ module qps_ingress_store
     if (!rst_n) begin
       slow_state <= SLOW_IDLE;
       slow_cur   <= '0;
+      null_last_entry <= '0;
     end else begin
       case (slow_state)
         SLOW_IDLE: begin
+          if (uncounted_pick) null_last_entry <= uncounted_entry;
           if (slow_pick) begin
             slow_cur   <= slow_entry;
             slow_state <= SLOW_READ;
@@ -421,15 +429,32 @@ module qps_ingress_store
   logic [QPS_LCOUNT_W-1:0] null_next;
   logic [QPS_LCOUNT_W-1:0] null_count;
   logic [QPS_MAX_TLP_LINES-1:0][QPS_LINE_W-1:0] null_lines;
-  logic [QPS_LCOUNT_W-1:0] null_remaining;
+  logic [QPS_LCOUNT_W:0] null_remaining;
   logic null_left;
   logic null_load;
+  logic null_last;
+  logic null_ends;
+  logic queue_valid;
+  logic [QPS_LCOUNT_W-1:0] queue_next;
+  logic [QPS_LCOUNT_W-1:0] queue_count;
+  logic [QPS_MAX_TLP_LINES-1:0][QPS_LINE_W-1:0] queue_lines;
+  logic queue_load;
+  logic queue_move;
 
   // Finish only after the record is taken, so that closed_ready does not reach the returns
   always_comb begin
     null_left = null_next < null_count;
-    null_remaining = null_count - null_next;
+    null_last = null_left
+        && (QPS_LCOUNT_W + 1)'(null_next) + 1'b1 == (QPS_LCOUNT_W + 1)'(null_count);
+    null_ends = !null_left || null_last;
+    null_remaining = (QPS_LCOUNT_W + 1)'(null_count - null_next)
+        + (queue_valid ? (QPS_LCOUNT_W + 1)'(queue_count - queue_next) : '0);
     null_load = slow_capture && !flight_counted;
+
+    // Queue a capture behind a list still freeing, and move it up as that list frees its last
+    // line, so that the free port sees no gap between two nullified TLPs
+    queue_move = queue_valid && null_ends;
+    queue_load = null_load && (!null_ends || queue_valid);
     drain_left = drain_next < drain_count;
     drain_free = drain_busy && drain_left && !null_left;
     drain_finish = drain_busy && !drain_log
@@ -438,8 +463,8 @@ module qps_ingress_store
     drain_load = fetched_full && (!drain_busy || drain_finish);
     fetch_room = !fetched_full || drain_load;
 
-    // A pick is captured three cycles later, by which time the nullified drain has freed these
-    null_room = null_remaining <= QPS_LCOUNT_W'(3);
+    // Only one fetch is in flight, so a free queue slot at the pick is still free at its capture
+    null_room = !queue_valid;
   end
 
   assign closed_valid = drain_busy && drain_log;
@@ -456,6 +481,9 @@ module qps_ingress_store
       drain_credits <= '0;
       null_next <= '0;
       null_count <= '0;
+      queue_valid <= 1'b0;
+      queue_next <= '0;
+      queue_count <= '0;
       line_free <= '0;
     end else begin
       if (slow_capture && flight_counted) fetched_full <= 1'b1;
@@ -485,9 +513,20 @@ module qps_ingress_store
         drain_credits <= fetched_credits;
       end
 
-      if (null_load) begin
+      if (queue_move) begin
+        null_next  <= queue_next;
+        null_count <= queue_count;
+      end else if (null_load && !queue_load) begin
         null_next  <= flight_next;
         null_count <= flight_count;
+      end
+
+      if (queue_load) begin
+        queue_valid <= 1'b1;
+        queue_next  <= flight_next;
+        queue_count <= flight_count;
+      end else if (queue_move) begin
+        queue_valid <= 1'b0;
       end
     end
   end
@@ -498,7 +537,9 @@ module qps_ingress_store
       closed_hdr  <= fetched_hdr;
       closed_port <= fetched_port;
     end
-    if (null_load) null_lines <= hdr_rd_rsp.lines.lines;
+    if (queue_move) null_lines <= queue_lines;
+    else if (null_load && !queue_load) null_lines <= hdr_rd_rsp.lines.lines;
+    if (queue_load) queue_lines <= hdr_rd_rsp.lines.lines;
   end
 
   // Fast disposal, one entry per cycle
@@ -617,7 +658,8 @@ module qps_ingress_store
 
   // Status
   always_comb begin
-    empty = &free_map && slow_state == SLOW_IDLE && !fetched_full && !drain_busy && !null_left;
+    empty = &free_map && slow_state == SLOW_IDLE && !fetched_full && !drain_busy && !null_left
+        && !queue_valid;
     for (int unsigned c = 0; c < QPS_CLASSES; c++) begin
       entries_in_use[c] = '0;
       for (int unsigned e = CLASS_BASE[c]; e < CLASS_END[c]; e++)
@@ -659,8 +701,10 @@ module qps_ingress_store
       (slow_capture && flight_counted) |-> !fetched_full)
   else $error("qps_ingress_store: slow fetch captured over a held entry");
   assert property (@(posedge clk) disable iff (!rst_n)
-      (slow_capture && !flight_counted) |-> !null_left)
+      (slow_capture && !flight_counted) |-> !queue_valid || null_ends)
   else $error("qps_ingress_store: nullified fetch captured over a busy drain");
+  assert property (@(posedge clk) disable iff (!rst_n) queue_valid |-> null_left)
+  else $error("qps_ingress_store: queued nullified lines behind an idle drain");
   assert property (@(posedge clk) disable iff (!rst_n) null_left |-> !drain_free)
   else $error("qps_ingress_store: counted line freed ahead of a nullified one");
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -9,9 +9,9 @@
       nullify_peak = int'(u_dut.entries_in_use[QPS_CLS_P]);
   end
 
-  // Hold every posted header credit but one in the store, send a run of nullified writes of six
-  // beats or more, then use the last credit. The last write is within credits and must be stored.
-  task automatic nullify_run(int count);
+  // Hold every posted header credit but one in the store, send a run of nullified writes of the
+  // given beats, then use the last credit. The last write is within credits and must be stored.
+  task automatic nullify_run(int count, int low, int high);
     int held;
     int overflow_before;
     overflow_before = harness.seen_reason[QPS_RSN_OVERFLOW];
@@ -30,7 +30,7 @@
     // Send the nullified run
     for (int i = 0; i < count; i++) begin
       tlp_c t;
-      t = harness.posted_of_beats(6, 7);
+      t = harness.posted_of_beats(low, high);
       t.nullify = 1'b1;
       harness.send_q.push_back(t);
     end
@@ -40,8 +40,9 @@
     wait_sent();
     repeat (60) @(posedge clk);
     nullify_watch = 1'b0;
-    $display("[%s] nullified run: %0d posted credits held, %0d nullified writes, peak %0d posted entries of %0d",
-             NAME, held, count, nullify_peak, harness.hdr_credit(QPS_CLS_P) + QPS_SPARE_ENTRIES);
+    $display("[%s] nullified run of %0d to %0d beats: %0d posted credits held, %0d nullified writes, peak %0d posted entries of %0d, entries freed up to %0d cycles after eop",
+             NAME, low, high, held, count, nullify_peak,
+             harness.hdr_credit(QPS_CLS_P) + QPS_SPARE_ENTRIES, u_dut.null_free_peak);
     check(harness.seen_reason[QPS_RSN_OVERFLOW] == overflow_before,
           "nullified run: no OVERFLOW record for a write within credits");
     harness.hold_readers = 1'b0;

@@ -354,9 +354,11 @@ module qps_tb_ingress_unit
 
     // Nullified writes while the posted credits are in use
     $display("[%s] nullified run", NAME);
-    nullify_run(12);
+    nullify_run(12, 6, 7);
     $display("[%s] nullified run beside a drain", NAME);
     nullify_drain_run(12);
+    $display("[%s] nullified run of long writes", NAME);
+    nullify_run(24, 8, 9);
 
     // Containment in mid-traffic
     $display("[%s] containment", NAME);
