@@ -384,13 +384,19 @@ four cycles, so an entry waits at most two cycles for the fetch of an earlier
 nullified entry, and these waits do not add up along the run. A taken-back
 entry is ready 3 cycles after its tail, well inside the bound. Drains
 do not lengthen the bound, because neither the hold register nor the counted
-drain can hold back an uncounted pick. The nullified drain can, because a
-nullified entry is picked only when the previous one has at most three lines
-left to free. Back-to-back nullified TLPs of L lines are then picked at most
-once every L + 1 cycles. That is slower than an x8 port can send TLPs of
-eight or nine lines, so the wait grows along such a run and the bound above
-does not cover it. A second line list in the nullified drain, loaded at the
-capture while the first is still freeing, would remove the wait.
+drain can hold back an uncounted pick.
+
+The nullified drain holds two line lists. A capture goes to the second list
+while the first is still freeing, and moves up in the cycle in which the first
+frees its last line, so the free port frees the lines of back-to-back nullified
+TLPs without a gap. A nullified entry can be picked whenever the second list is
+empty. A TLP of L lines takes at least L beats on an x8 port and 2L beats on an
+x4 port, and the free port frees one line per cycle, so the drain keeps up with
+any run and the wait for the second list does not grow along it.
+
+Among several ready nullified entries, the pick rotates past the entry picked
+last. A run that reuses entries in the order of the free map would otherwise
+pass over its highest entry again and again.
 
 With the bound of 18 cycles, the worst case is a partner that holds every
 header credit of a class but one, sends nullified TLPs of six beats back to
@@ -412,23 +418,22 @@ length, so in the storage build, where a line can wait several cycles (see
 Skid bound), the three spares hold only while the nullified TLPs' lines are
 not held in the skid. This is listed among the known weaknesses.
 
-The storage run of the top-level test ``nullify_spares`` (seed 1, which
-``make test`` runs) breaks the bound. The figures below come from the same
-run with Verilator's error limit raised (``+verilator+error+limit+10000``),
-so that it continues past the first failure. Port 0 held a nullified entry 19 to 25
-cycles after its eop in the round of six-beat writes with unclaimed reads,
-and up to 34 cycles in the round of nine-beat writes with unclaimed reads.
-The test's own checks pass, so no TLP within credits was refused there, but
-the three spares are not proved for those runs. The rounds without unclaimed
-reads stay within the bound, also the nine-beat round, so the pick rate of
-the nullified drain described above does not explain the failure alone. The
-accelerator run of the same test breaks the bound only in rounds with filler
-traffic from the same source: broadcasts (up to 34 cycles), peer writes (up
-to 51 cycles) and unclaimed reads (up to 34 cycles, port 1). Its rounds
-without filler stay within it. Every filler TLP is read through the source's
-header read port by an egress or the generator, so the release of a nullified
-entry by its egress is the likely step that takes the extra cycles. This has
-not been confirmed in a trace.
+Each ingress prints the largest free latency of its run at the end. The
+table gives the worst in the top-level test ``nullify_spares`` (seed 1, run
+by ``make test``), every round included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Port 0 (cycles)
+     - Port 1 (cycles)
+   * - Storage
+     - 13
+     - 7
+   * - Accelerator
+     - 13
+     - 11
 
 Nullify reserve
 ~~~~~~~~~~~~~~~
