@@ -327,7 +327,9 @@ A longer nullified TLP holds its entry only until the store has read the
 entry's line list. The slow disposal has a fetch stage and two drains. The
 fetch stage picks a ready entry, reads it, frees the entry and captures the
 line list. It takes an uncounted entry (one with a nullified tail) ahead of
-the counted ones, and otherwise the lowest ready entry. Its read wins the
+the counted ones. Among uncounted entries the pick rotates past the last one
+it took, and among counted entries it takes the lowest ready one. Its read
+wins the
 read port in the cycle it asks, so every fetch takes exactly four cycles:
 the pick, the read and the two cycles of read latency, with the capture in
 the last. The entry is freed at its pick. A new TLP can take it in the next
@@ -341,9 +343,9 @@ to the nullified drain. The nullified drain has strict priority on the line
 free port, and the counted drain gives way between two lines, so a closing
 or stale drain that hands back hundreds of lines never delays a nullified
 TLP. The fetch picks a counted entry only while the hold register is free or
-about to be emptied, and an uncounted entry only while the nullified drain has
-at most three lines left, which it frees before the capture. The fetch
-therefore never waits with an entry in hand.
+about to be emptied, and an uncounted entry only while the second line list
+of the nullified drain is empty (see Spare entries). The fetch therefore
+never waits with an entry in hand.
 
 Spare entries
 ~~~~~~~~~~~~~
