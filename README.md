@@ -134,8 +134,13 @@ coverage file, and it exits with status 1, which the runner counts as a
 failure. `make test` deletes the old coverage files when it starts.
 
 `scripts/verilate.sh` holds the Verilator flags that both targets use, so a
-mutant is built exactly like the testbench it is run against. Four build
+mutant is built exactly like the testbench it is run against. Five build
 settings keep the C++ compile short:
+
+- The fast path is compiled at `-O1` rather than `-Os`. On the model files of
+  the storage testbench gcc needed 512 CPU seconds at `-Os` and 262 at `-O1`
+  (measured on a loaded machine), and seven storage tests took 93.2 CPU
+  seconds at `-Os` and 90.2 at `-O1`.
 
 - Verilator's grouping of generated files is off (`--output-groups 0`), so
   every generated file is a compile job of its own. With `-j 2` alone,
