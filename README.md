@@ -273,18 +273,20 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Item | Kind | Reason |
 |---|---|---|
 | Egress start after a bad release | not reproduced | On an earlier tree, seed 1 of the egress unit testbench of that time showed the storage upstream egress present the sop of TLP 919 as a new beat one cycle after it had released that TLP as bad. That run was not replayed, so its cause is not known. In the current fetch stage a TLP starts only while the registered tail state of its context is open or good and the context is not done. A bad release reads the same registered state and marks the context done, and the tail state of a context never leaves a final value, so a released context cannot start. The egress unit testbench checks every sop against the releases, and its head window turns the tails of short TLPs bad 0 to 8 cycles after the egress reads their header. Before the unwind and reset changes, seeds 1 to 60 of the egress unit testbench found no such start (seed 31 failed on the drain only). With them and the head window, seeds 1 to 21, 23, 25, 27, 29 and 31 found none either. Per egress and seed the window turned 159 to 476 tails bad after the header read, and 5 to 34 of those TLPs had already sent their sop and were ended with a nullified eop. |
-| Nullified TLPs beyond the spares | weakness | Each class of an ingress has two header-store entries beyond its header credits, for nullified TLPs, which take no credit. A nullified TLP of six beats or more holds an entry until the store has read its line list. The store's disposal read now wins the header read port in the cycle it asks, and the store disposes of entries with a nullified tail ahead of counted ones. Before that change, the top-level test `nullify_spares` lost the write on the last posted credit as OVERFLOW in the storage build, in its round of six-beat nullified writes from the upstream port with a broadcast message after each, and the ingress assertion that a class holds no more entries than its credits in use plus the spares stayed silent. With the change the storage run passes. The rate is still not proved. Behind a run of six-beat nullified TLPs every entry must be freed within 12 cycles of its eop in stage 5 (see the microarchitecture document, Spare entries). A slow disposal now frees the entry at its read, two cycles before it captures the line list. A taken-back entry is freed 7 or 8 cycles after its eop, and within 11 behind a fetch in progress. An entry that an egress started before its nullified tail waits 3 to 6 cycles more for the release, and a fetch in progress can add 3, so it can take up to 17 cycles against 12 for six-beat runs and 14 for seven-beat runs. The accelerator round of seven-beat writes from port 0 toward port 2 beside single-beat peer writes from port 1 missed the bound by two cycles on seeds 1 to 3 while the entry was freed at the capture (the ingress assertion fired in cycle 5255), and it passes now with no margin in those traces, but the bound for started entries is not proved. The ingress unit testbench holds every posted header credit but one, sends 12 nullified posted writes of six or seven beats, and then sends a write on the last credit, and it passes on seeds 1 to 3. |
+| Nullified TLPs beyond the spares | weakness | Each class of an ingress has three header-store entries beyond its header credits, and each ingress keeps a nullify reserve of 31 lines (x8) or 18 lines (x4), both derived from a free-latency bound of 18 cycles from the eop of a nullified TLP to the free of its entry (microarchitecture document, Spare entries). An assertion checks the bound for every entry in every run, and another the uncounted lines of each ingress against its reserve. The nullified drain now takes its entries in rotation and queues a second line list, after `nullify_spares` showed an entry held 34 cycles while the drain took lower-numbered entries first. The worst free latency printed by the top-level tests is 15 cycles (`drain_spares`, accelerator build). The bound was not derived again cycle by cycle for the wait on the second line list, and in the storage build the cycles that a line waits in the buffer skid are not covered by it. `nullify_spares` and `drain_spares` also pass on the RTL before the revision, so they do not show the hazards of the design review rows DR-20 to DR-22 failing, and the ingress unit case of long nullified runs does not reach the rate that exposed the old pick order. |
 | Two-beat AtomicOp at link-down | not tested in the accelerator build | A compare-and-swap is one beat on 512-bit ports, so `link_down_reads` cuts it between beats in the storage build only. |
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. The start rule for a slower source lets the switch hold that drive's 512-byte write until its tail, so the test accepts a link-down before port 0 starts it, and the cut-through case from a drive is checked on the Gen5 drive. |
-| Receiver overflow in `error_messages` | weakness | The test could not overflow the non-posted credits of port 0. With the drive's transmit stalled, reads of the root complex toward it were still taken within credits after 5,000 cycles of topping up, so the OVERFLOW kind of the upstream bridge and its messages are not checked there. At a downstream port a second overflow right after the first was not reached either, so the test causes one overflow per port and round. The cause, in the switch or in the credit bookkeeping of the port models after an overflow, has not been found. |
 | Log FIFO after a port closes | weakness | The switch writes the PORT_CLOSED records of a closing port in an order the specification leaves open, so the model stops comparing a log's FIFO registers once two different records may have landed in either order. The record counters are still compared. |
 | Configuration write under traffic | weakness | For memory requests and completions received between a configuration write and its completion, the model accepts every outcome that the registers before and after each write in flight give (another port, a UR or CA answer, or a drop with its record), and `bus_reprogram` moves windows and bus ranges between ports and to nowhere under traffic. Messages and configuration requests are still routed with the registers the model holds when it sees their eop, and the receive checks (Max_Payload_Size) use the value in force at the eop. An outcome left open expects no error message for its error kind, and a poisoned TLP left open counts its POISONED record even when it is dropped. `random_events` still reprograms only once traffic has settled. |
-| Interrupts and configuration writes | weakness | The model applies a configuration write to the interrupt state (Interrupt Disable, MSI Enable, the event enables and INT_EN) from the cycle it sees the request, but the switch may apply it in any cycle up to its completion's sop. A link change or containment of the bridge in that interval can legally give MSI or INTx messages that the model does not accept. At a link-down that clears a port's device INTx on the wire of the bridge's own INTA and sets Data Link Layer State Changed with that INTA enabled, the switch may send nothing or a Deassert_INTx and Assert_INTx pair, and the model accepts only nothing. `intx_aggregate` keeps these cases apart. The specification lets a bridge event in that interval use either value, but the model does not yet accept both. |
-| Progress check of the random tests | weakness | The progress check of `random_events` counts a transmit beat on any port as progress, so a port whose receive queue never gets credits while other ports keep moving is not flagged by it. The accelerator run on seed 4 showed this before a testbench fault in its reserved-type requests was fixed: it failed only through the "traffic did not settle" checks and then the wall-clock limit of the runner, not through the cycle watchdog. |
-| Planted fault M07 | check unmet | It survives because the specification allows fc_valid to rise in the first cycle after reset, and the two allowed waivers are used. |
+| Interrupts and configuration writes | weakness | The model accepts the messages of either value of the interrupt enables (Interrupt Disable, MSI Enable, the event enables and INT_EN) for a link change or containment while a write to them is in flight, each as optional, so it does not check that an Assert_INTx and Deassert_INTx pair is complete there. `intx_aggregate` still waits for the completion of each such write before it changes a link, so no test puts a bridge event inside that interval. |
+| Progress check per port | weakness | Every top-level test fails when an open port with partner credits for a 512-byte TLP in every class, transmit ready and a TLP owed to it accepts no beat for 2,048 ready cycles. The longest wait seen was 55 cycles. The check covers the transmit side only. A port whose partner never gets receive credits back is caught only by the 100,000-cycle check of `random_events` and the idle credit check at the end of a test. |
 | Coverage per unit | weakness | The totals meet the 90 percent target, but the configuration unit (79.8 percent of lines, 72.5 percent of branches), the generator (87.8 percent of lines) and the routing unit (62.5 percent of branches) are below it on their own. The unhit lines are listed in `build/coverage/uncovered.txt` after a run and have not been gone through. |
 | `make formal` | partial | The ingress credit manager (depth 6) and the egress scheduler (depth 8) are bounded only, because k-induction of the credit manager gave no answer in 4 minutes. The credit counters do not wrap within that depth, and a planted fault in the credit manager's shrink step passes the depth-6 check, because a grow followed by a shrink needs about 9 cycles from reset. The scheduler bound covers one port source and the generator, not the weighted round robin between ports. Banks of 16 and 64 rows and the 1,024-line counter are not proved. The order queue's pop checks run in the proof only, because the queue cannot tell a drain of a closed port from a send. The credit manager checkers run in the ingress unit testbench, the buffer bank checkers in the buffer unit testbench and the order-queue checkers in the order-queue unit testbench. The scheduler, path and order-queue checkers run in the egress unit testbench, which now changes a partner's infinite-credit flags and limits only while fc_limit_valid is low, as the data link layer contract of the interface specification requires. Its random traffic phases therefore take new flags only at a reopen or reset, and credit flags are not changed under traffic. |
 | Timing closure | check not complete | `make synth` meets 575 MHz at the slow corner in both builds, but after synthesis only. Placement, clock tree synthesis and routing are not part of the flow and have not been run. The worst hold slack before clock tree synthesis is -1.9 ps in both builds. |
 | CI time on two cores | target missed | On two cores (`taskset -c 0,1`, so `JOBS` was 2) a clean-clone `bash .ci/run` of commit eb720f7, which differs from the final tree only in the egress unit testbench and documents, took 3,038 s for the whole run (5,991 s of CPU) and 1,491 s for lint, elab and test, against 30 and 10 minutes. It passed with `179 passed, 0 failed`, and its build folder peaked at 3,244 MB. |
-| Reopen at link-up | weakness | A port opens at link-up only after a cycle in which its egress held nothing, so a stream that queues a TLP toward the closed port in every cycle would hold it closed until the stream pauses (found by reasoning, not seen in a test). The egress unit testbench showed this on seed 31, where its sources refilled every header-store entry they got back while the storage upstream port was closed, and the port had not drained 5,000 cycles after the close. Its sources now stop 1,000 cycles after a close, and a full close window checks the containment bound for the requests queued at the close instead. The interface specification (Containment) states this rule, so the RTL meets it, and a bound on the wait would need a change to the specification. The top-level model accepts both outcomes for a TLP toward a port near its link-up, in a window it derives from the TLP's sop and the TLPs it saw routed toward the closed port (see the verification document). The window rests on a routing time of at most 32 cycles after the sop, which the specification does not state, and a broadcast near a link-up is not given both outcomes, because the random tests send none. |
+| Reopen checks | weakness | The model checks the reopen bound only where the release write's completion leaves before the reopen, because it cannot see the cycle the write takes effect. Reopens before that completion are counted and not judged. `stall_stale_backlog` leaves no stale TLP queued toward the port at its link-up on the current RTL, because the single-beat stream drains before the link comes up, so the case of the design review row DR-25 is checked at the top level only as far as no STALL trigger follows the reopen. The egress unit testbench answers up to 17 stale requests per egress after a reopen. |
+| Shared-pool give-back | failing test | `throughput_pool_drained` (storage): when the drives return their credits, the upstream posted class gives 18 lines back to the shared pool where the interface specification (Credits and buffer) stops at 17, the point where the pool holds 24 free lines again. The class ends 12 data credits above its minimum instead of 16. The cause in the ingress credit manager has not been located. The throughput part of the test meets its target (54.0 bytes per cycle). |
+| Poisoned configuration write to a local bridge | weakness | It is answered UR through routing. Its completer ID carries the bus number that the addressed bridge captured, which differs from the bus of the request until that bridge has seen a Type 0 write since reset or after the internal bus number changed. It sets UNSUPPORTED in that bridge, and it is not ordered with the completions of local configuration accesses. Found by reasoning. `route_bridge_id` writes the bridge before the poisoned write and passes. |
+| UR answers under load | weakness | In the generator unit testbench at saturated load, UR answers of requests that routing rejects waited up to 346 cycles (storage), because they queue in a per-port FIFO as deep as the port's NP entries. The specification bounds only the answers owed by a closed port, which took at most 44 cycles there. |
+| Round robin with three or more port sources | weakness | Found by reasoning, not in a test. A port whose deficit fell far below zero can miss refill decisions and wait about 16,384 divided by its quantum refill rounds. It needs a weight of 1 and TLPs over 496 bytes, and it cannot happen at the reset weight of 8. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof. A reader's wait for a bank is not bounded by a proof either. A reader refused in one cycle ranks first in the next, but two such readers can still meet on one bank, and reads of eligible banks give way in the cycle after a writer waited. An x8 egress keeps its beats back to back through two waiting reads of one TLP and pauses at a third, as the accelerator `random` run on seed 2 did before a refused reader ranked first. The accelerator `random_events` run on seed 2 paused the same way while the allocator stepped its bank order by one bank a cycle, which kept a writer on one bank for up to three lines in a row. Egress 0 read another TLP from the same banks in step, so egress 1 lost lines 3, 4 and 6 of an eight-line write. The step is now three banks, and that run passes, but nothing bounds the number of waiting reads in one TLP. |
