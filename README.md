@@ -282,7 +282,9 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Progress check per port | weakness | Every top-level test fails when an open port with partner credits for a 512-byte TLP in every class, transmit ready and a TLP owed to it accepts no beat for 2,048 ready cycles. The longest wait seen was 55 cycles. The check covers the transmit side only. A port whose partner never gets receive credits back is caught only by the 100,000-cycle check of `random_events` and the idle credit check at the end of a test. |
 | Coverage per unit | weakness | The totals meet the 90 percent target, but the configuration unit (79.8 percent of lines, 72.5 percent of branches), the generator (87.8 percent of lines) and the routing unit (62.5 percent of branches) are below it on their own. The unhit lines are listed in `build/coverage/uncovered.txt` after a run and have not been gone through. |
 | `make formal` | partial | The ingress credit manager (depth 6) and the egress scheduler (depth 8) are bounded only, because k-induction of the credit manager gave no answer in 4 minutes. The credit counters do not wrap within that depth, and a planted fault in the credit manager's shrink step passes the depth-6 check, because a grow followed by a shrink needs about 9 cycles from reset. The scheduler bound covers one port source and the generator, not the weighted round robin between ports. Banks of 16 and 64 rows and the 1,024-line counter are not proved. The order queue's pop checks run in the proof only, because the queue cannot tell a drain of a closed port from a send. The credit manager checkers run in the ingress unit testbench, the buffer bank checkers in the buffer unit testbench and the order-queue checkers in the order-queue unit testbench. The scheduler, path and order-queue checkers run in the egress unit testbench, which now changes a partner's infinite-credit flags and limits only while fc_limit_valid is low, as the data link layer contract of the interface specification requires. Its random traffic phases therefore take new flags only at a reopen or reset, and credit flags are not changed under traffic. |
-| Timing closure | check not complete | `make synth` meets 575 MHz at the slow corner in both builds, but after synthesis only. Placement, clock tree synthesis and routing are not part of the flow and have not been run. The worst hold slack before clock tree synthesis is -1.9 ps in both builds. |
+| Timing after the revision | check not run | `make synth` met 575 MHz at the slow corner in both builds on the RTL before the revision of the reopen, spare-entry and INTx rules (commit 517b7a2). It has not been run on the revised RTL, in which the scheduler also weighs the stale bits of its heads and the nullified drain of the ingress store has a second line list and a rotating pick. |
+| Layout sign-off | check not complete | `make pnr` lays out units with the stock flow at both corners. Only the two routing units of the storage build have been laid out: the x4 routing unit (3,060 cells, worst setup 504.9 ps at WC and 875.3 ps at BC, worst hold 8.4 and 20.1 ps) and the upstream routing unit (3,043 cells, setup 481.7 and 882.8 ps, hold 18.5 and 26.2 ps, on the second attempt with a 20 ps hold margin after -0.1 ps at WC on the first), each with every net routed and no router DRC violation. The buffer (298,455 cells with 32 macros), the x8 egress (90,762), the containment unit (68,139), the x8 ingress (62,746), the x4 egress (47,691) and the x4 ingress (46,064) are above 40,000 cells and have no reduced configuration. The buffer cannot be reduced through its parameters, because the line width and the bank count are package constants. The generator (22,727 cells) and the configuration unit (19,074) were not laid out, and no unit of the accelerator build was synthesized alone. The x4 routing unit was laid out before the hold margin was added. |
+| Gate-level checks | check not run | `make gls` has not finished on either build. The storage netlist synthesis was still in technology mapping after 2.5 hours on a loaded machine, the accelerator build was not synthesized, and the smoke test on a whole netlist has not been tried. The reset testbench and the macro models were run only on small netlists. |
 | CI time on two cores | target missed | On two cores (`taskset -c 0,1`, so `JOBS` was 2) a clean-clone `bash .ci/run` of commit eb720f7, which differs from the final tree only in the egress unit testbench and documents, took 3,038 s for the whole run (5,991 s of CPU) and 1,491 s for lint, elab and test, against 30 and 10 minutes. It passed with `179 passed, 0 failed`, and its build folder peaked at 3,244 MB. |
 | Reopen checks | weakness | The model checks the reopen bound only where the release write's completion leaves before the reopen, because it cannot see the cycle the write takes effect. Reopens before that completion are counted and not judged. `stall_stale_backlog` leaves no stale TLP queued toward the port at its link-up on the current RTL, because the single-beat stream drains before the link comes up, so the case of the design review row DR-25 is checked at the top level only as far as no STALL trigger follows the reopen. The egress unit testbench answers up to 17 stale requests per egress after a reopen. |
 | Shared-pool give-back | failing test | `throughput_pool_drained` (storage): when the drives return their credits, the upstream posted class gives 18 lines back to the shared pool where the interface specification (Credits and buffer) stops at 17, the point where the pool holds 24 free lines again. The class ends 12 data credits above its minimum instead of 16. The cause in the ingress credit manager has not been located. The throughput part of the test meets its target (54.0 bytes per cycle). |
