@@ -111,6 +111,8 @@ with its slang frontend, which the machine image provides.
 | `make mutants` | The planted faults of `dv/mutants.tsv`, each on a copy of the RTL |
 | `make model` | The Murphi models with rumur (Debian package `rumur`), outside CI |
 | `make synth` | Synthesis and timing of both builds with the OpenROAD flow for ASAP7, outside CI |
+| `make pnr` | Unit layouts with the OpenROAD flow for ASAP7 at the WC and BC corners, outside CI (`syn/pnr.mk`, `syn/pnr_constraint.sdc`) |
+| `make gls` | Reset check from unknown state in Icarus and smoke test in Verilator on the synthesized netlists, outside CI |
 | `make formal` | SymbiYosys proofs and bounded checks of the order queue, a buffer bank, the ingress credit manager and the egress scheduler at small sizes (`formal/`, with the checkers in `dv/sva/`) |
 | `make coverage` | Line, branch and cover-point coverage of the top-level tests of both builds (exclusions in `dv/coverage_exclusions.txt`) |
 
@@ -254,6 +256,7 @@ coverage files of those runs.
 | Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 59 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds, clean-clone run of commit d602dc7) | `make test` |
 | Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues), in the clean-clone `bash .ci/run` of commit d602dc7 | `make mutants` |
 | Formal checks at small sizes | every property proved or bounded as documented | 49 properties proved (order queue with FIFOs of 2, buffer bank of 8 rows), 162 bounded (order queue with all classes to depth 8, ingress credit manager to depth 6, egress scheduler to depth 8), 76 s wall and 82 s CPU on a loaded machine | `make formal` |
+| Unit layouts at 575 MHz, WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed | storage x4 routing unit: 3,060 cells, setup 504.9 ps (WC) and 875.3 ps (BC), hold 8.4 and 20.1 ps; storage upstream routing unit: 3,043 cells, setup 481.7 and 882.8 ps, hold 18.5 and 26.2 ps; 0 DRC violations and 0 unrouted nets in both. No other unit laid out (see known issues) | `make pnr` |
 | Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 176.3 ps, accelerator build 310.7 ps, 0 endpoints failing in either, on the RTL of commit 517b7a2 (the RTL has not changed since) | `make synth` |
 | Slack of the loops named by the design review | at least 0 | scheduler 401.8 ps, bank allocation 328.6 ps, free bitmap 287.5 ps (storage); 408.1, 364.4 and 337.2 ps (accelerator), RTL of commit 517b7a2 | `make synth` |
 | Cells and macros after synthesis | none given | storage 850,549 cells, 166,164 um2, 60 macros; accelerator 588,221 cells, 129,533 um2, 50 macros, RTL of commit 517b7a2 | `make synth` |
