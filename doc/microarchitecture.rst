@@ -886,8 +886,10 @@ of the ring as on a closed port, except that an open port unwinds it only in
 a cycle without a delivery or a bad release, because those use the same
 ``release_out`` register. A stale request goes to the generator with the
 status recorded at its enqueue (CA when ``stale_ca`` is set, UR otherwise).
-A fresh request unwound at a close gets CA when the port is contained with
-CPL_CA set at the unwind.
+A fresh request unwound at a close gets CA when the port has been contained
+with CPL_CA set at any time since it closed. A register keeps that state
+until the port opens again, because the release write can take effect before
+the drain has handed every fresh request to the generator.
 
 Each path FIFO counts its fresh tokens, and the order queue shows whether any
 is left. ``drained``, the reopen of the egress and the stall timer use that
