@@ -162,8 +162,8 @@ virtual class qps_reopen_test extends qps_contain_test;
     if (env.model.reopen_count[port] == reopens_before)
       check(1'b0, $sformatf("%s: the model saw no reopen of port %0d", label, port));
     else if (delay >= 0)
-      $display("MEASURED %s, port %0d: dn_fc_valid rose %0d cycles after the last event the reopen waits for (target at most 16)",
-               label, port, delay);
+      $display("MEASURED %s, port %0d: dn_fc_valid rose %0d cycles after the last event the reopen waits for (target at most %0d)",
+               label, port, delay, qps_model::REOPEN_BOUND);
     else if (delay == qps_model::REOPEN_BEFORE_RELEASE)
       $display("MEASURED %s, port %0d: dn_fc_valid rose before the completion of the release write left, not judged",
                label, port);
