@@ -146,6 +146,13 @@ specification leaves open.
   not. A release takes effect somewhere between the sop of the release write
   and the sop of its completion, so both statuses are accepted for a request
   whose window meets that interval.
+* Status of a drained request. A request queued while its port was open and
+  taken back when the port closed is answered CA when the port was contained
+  with CPL_CA set at the close, also when its completion is built after the
+  release write, and UR otherwise. The model fixes this status at the close.
+  It does not follow a CPL_CA bit that is set while the port is already
+  contained, where the specification gives CA, so a test must not set CPL_CA
+  on a contained port while requests toward it wait for their answers.
 * Old link. When a port opens, the model withdraws the forwarding of every TLP
   it still expected on the old link. Such a TLP sent on the new link fails the
   test as a TLP of the old link.
@@ -365,9 +372,10 @@ read must be answered or forwarded. Each test prints its figures in
        is sent toward the port until the checks are done, because a fresh
        TLP would start the timer. The port must stay up and QPS_CTN_STS must
        read 0 after the backlog has drained. The test prints how many stale
-       TLPs were still owed an outcome at the link-up. In the storage build
-       only port 0 sends toward the drive, at most one TLP per cycle, which
-       the egress drains as fast, so the backlog at the link-up is small.
+       TLPs were still owed an outcome at the link-up. The egress drains the
+       stale TLPs while the new link trains, so few or none are left at the
+       link-up, and the test cannot show a stale backlog meeting the stall
+       timer after the reopen.
    * - ``intx_lost_link``
      - The host advertises four posted header credits and holds their
        returns. The drive sends writes and then Assert_INTA, which waits
