@@ -1404,6 +1404,16 @@ fail the target.
      - A poisoned TLP is forwarded.
    * - ``overflow_upstream``
      - A TLP overflows the receive credits of port 0.
+   * - ``stale_answer_ur``, ``stale_answer_ca``
+     - The model predicts the UR or the CA answer of a stale request.
+   * - ``queue_window_either``
+     - A port opens or closes inside the queue window of a TLP toward it, so
+       the model accepts either outcome.
+   * - ``reopen_bound_checked``
+     - The model judges a reopen against the reopen bound.
+   * - ``intx_of_lost_link``
+     - The model forgets an INTx message received before the link-down or
+       containment that cleared its port's wires.
    * - ``tx_nullified_upstream``, ``tx_nullified_downstream``
      - Port signals: a nullified eop beat is accepted on port 0, or on a
        downstream port.
