@@ -205,30 +205,30 @@ of one unit.
 ### CI time
 
 The last complete run of `bash .ci/run` was on a clean clone of commit
-d602dc7, with an empty `HOME` and an empty compiler cache, on six cores
-(`taskset -c 2-7`, `JOBS=6`) while a two-core run of the same script held the
-other two cores (load average 3 to 8). It ended with `179 passed, 0 failed`.
+9511aea, with an empty `HOME` and an empty compiler cache, on eight cores
+(`JOBS=8`, load average 4 to 10 from other builds on the machine). It ended
+with `204 passed, 1 failed`. The failure was the coverage phase, because the
+exclusions still named the RTL lines from before the revision. After they
+were moved (commit d672c9e), `make coverage` on the coverage files of that run
+passed. The commits after 9511aea change the coverage exclusions, documents
+and the text of one printed line.
 
 | Phase | Make target | Wall time | CPU time |
 |---|---|---|---|
-| Lint | `make lint` | 28 s | 46 s |
-| Elaboration | `make elab` | 31 s | 59 s |
-| Formal | `make formal` | 40 s | 69 s |
-| Tests | `make test` | 540 s | 3,100 s |
-| Coverage report | `make coverage` | 10 s | 9 s |
-| Planted faults | `make mutants` | 541 s | 3,200 s |
-| Whole run | `bash .ci/run` | 1,190 s | 6,483 s |
+| Lint | `make lint` | 39 s | 67 s |
+| Elaboration | `make elab` | 44 s | 89 s |
+| Formal | `make formal` | 70 s | 144 s |
+| Tests | `make test` | 610 s | 4,165 s |
+| Coverage report | `make coverage` | 16 s | 16 s |
+| Planted faults | `make mutants` | 530 s | 4,014 s |
+| Whole run | `bash .ci/run` | 1,309 s | 8,495 s |
 
-A two-core run of commit eb720f7 beside it took 3,038 s for the whole run and
-1,491 s for lint, elab and test (see known issues).
-
-The build folder, compiler cache included, peaked at 3,559 MB. On six cores
-the whole run meets the half-hour aim, and lint, elab and test took 599 s
-against the aim of ten minutes. The longest step of the test phase is the
-build of `tb_storage` with coverage (676 CPU seconds, 446 s of wall time). The
-30 planted-fault builds took 2,936 CPU seconds, up to 149 s each, because a
-fault changes the generated code of every instance of its module in the unit
-testbench.
+The build folder, compiler cache included, peaked at 4,203 MB. The whole run
+meets the half-hour aim on eight cores, and lint, elab and test took 693 s
+against the aim of ten minutes (see known issues). The longest steps of the
+test phase are the builds of `tb_storage` (759 CPU seconds, 483 s of wall
+time) and `tb_accel` (593 CPU seconds, 461 s) with coverage, and the cocotb
+enumeration test of the storage build (366 s of wall time).
 
 The unit testbench builds that set the length of earlier runs were cut
 without dropping a check. The egress unit testbench now runs its models in one
@@ -248,22 +248,24 @@ coverage files of those runs.
 |---|---|---|---|
 | Upstream egress throughput, four drives returning 512-byte completions to 4 KB reads, 20,000 cycles | at least 48 bytes per cycle | 54.0 bytes per cycle (storage build, test `throughput`) | `make test` |
 | The same with the shared pool held by the idle upstream posted class | at least 48 bytes per cycle | 54.0 bytes per cycle (test `throughput_pool_drained`) | `make test` |
-| Upstream posted data credits grown into the pool while the drives hold their credits | above the minimum of 256 | 572, with 128 lines allocated, shrinking to 500 at idle (test `throughput_pool_drained`) | `make test` |
+| Upstream posted data credits grown into the pool while the drives hold their credits | above the minimum of 256 | 340, with 84 lines allocated from a storage pool of 28 lines, shrinking to 268 at idle (test `throughput_pool_drained`, which fails its give-back check, see known issues) | `make test` |
 | Idle cut-through latency, worst port pair | at most 32 cycles | 30 cycles (storage, x4 to x8), 21 cycles (accelerator), test `latency` | `make test` |
-| Requests queued toward an egress whose path FIFOs are full at a containment, last one handed to the generator | within the 256 cycles of the containment bound, which also covers the completion leaving | 82 to 175 cycles after the close, with 100 to 344 TLPs queued (egress unit testbench, full close window, seeds 1 to 3, all four egresses, clean-clone run of commit d602dc7) | `make test` |
-| Last completion owed after a stall trigger | at most 256 cycles | 43 to 45 cycles (test `stall_trigger`, both builds, clean-clone run of commit d602dc7) | `make test` |
-| Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 9 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds, clean-clone run of commit d602dc7) | `make test` |
-| Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 59 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds, clean-clone run of commit d602dc7) | `make test` |
-| Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 waived (M19, M25), 1 listed survivor (M07, see known issues), in the clean-clone `bash .ci/run` of commit d602dc7 | `make mutants` |
-| Formal checks at small sizes | every property proved or bounded as documented | 49 properties proved (order queue with FIFOs of 2, buffer bank of 8 rows), 162 bounded (order queue with all classes to depth 8, ingress credit manager to depth 6, egress scheduler to depth 8), 76 s wall and 82 s CPU on a loaded machine | `make formal` |
+| Requests queued toward an egress whose path FIFOs are full at a containment, last one handed to the generator | within the 256 cycles of the containment bound, which also covers the completion leaving | 84 to 195 cycles after the close, with 102 to 390 TLPs queued (egress unit testbench, full close window, seeds 1 to 3, all egresses, clean-clone run of commit 9511aea) | `make test` |
+| Last completion owed after a stall trigger | at most 256 cycles | 43 to 45 cycles (test `stall_trigger`, both builds, clean-clone run of commit 9511aea) | `make test` |
+| Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 9 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds, clean-clone run of commit 9511aea) | `make test` |
+| Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 59 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds, clean-clone run of commit 9511aea) | `make test` |
+| Reopen after a containment or link-down, from the latest event that the specification (Containment) lists | at most 32 cycles (specification) | 3 to 23 cycles over the reopens the model judged, worst in `release_holding` (storage); reopens before the release write's completion left are not judged (tests `stale_stream`, `reopen_thrice`, `release_holding`, both builds, clean-clone run of commit 9511aea) | `make test` |
+| Free latency of a nullified header-store entry, eop to free | at most 18 cycles (microarchitecture document, Spare entries), asserted in every run | worst 15 cycles (`drain_spares`, accelerator build), 13 in `nullify_spares` | `make test` |
+| Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 proved equivalent by SymbiYosys (M07, M25), 1 waived (M19), 0 survivors, in the clean-clone run of commit 9511aea | `make mutants` |
+| Formal checks at small sizes | every property proved or bounded as documented | 136 properties proved (order queue with FIFOs of 2 and stale stamps, buffer bank of 8 rows, ingress credit manager with narrow counters by induction, egress round robin between two port sources and the generator by induction of depth 16), 45 bounded to depth 8 (order queue with all three classes, egress scheduler), 70 s wall and 144 s CPU in the clean-clone run of commit 9511aea | `make formal` |
 | Unit layouts at 575 MHz, WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed | storage x4 routing unit: 3,060 cells, setup 504.9 ps (WC) and 875.3 ps (BC), hold 8.4 and 20.1 ps; storage upstream routing unit: 3,043 cells, setup 481.7 and 882.8 ps, hold 18.5 and 26.2 ps; 0 DRC violations and 0 unrouted nets in both. No other unit laid out (see known issues) | `make pnr` |
-| Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 176.3 ps, accelerator build 310.7 ps, 0 endpoints failing in either, on the RTL of commit 517b7a2 (the RTL has not changed since) | `make synth` |
+| Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 176.3 ps, accelerator build 310.7 ps, 0 endpoints failing in either, on the RTL of commit 517b7a2, before the revision of the reopen, spare-entry and INTx rules (not run since, see known issues) | `make synth` |
 | Slack of the loops named by the design review | at least 0 | scheduler 401.8 ps, bank allocation 328.6 ps, free bitmap 287.5 ps (storage); 408.1, 364.4 and 337.2 ps (accelerator), RTL of commit 517b7a2 | `make synth` |
 | Cells and macros after synthesis | none given | storage 850,549 cells, 166,164 um2, 60 macros; accelerator 588,221 cells, 129,533 um2, 50 macros, RTL of commit 517b7a2 | `make synth` |
 | Flip-flop bits outside the macros | none given | storage 120,713, accelerator 81,338, RTL of commit 517b7a2 | `make synth` |
 | Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains, RTL of commit 517b7a2 | `make synth` |
-| Line and branch coverage of the top-level tests of both builds, no exclusions | 90 percent of lines and of branches, and the test plan's cover points | 95.6 percent of lines (2,940 of 3,075), 92.3 percent of branches (3,865 of 4,188), 60 of 60 cover points hit, from the 120 top-level runs of a clean-clone `bash .ci/run` of commit d602dc7 | `make test`, `make coverage` |
-| `bash .ci/run`, clean clone, empty compiler cache, commit d602dc7 | 30 minutes for the whole run, 10 for lint, test and elab | six cores: 1,190 s for the whole run, 599 s for lint, elab and test | `bash .ci/run` |
+| Line and branch coverage of the top-level tests of both builds, every unit, with the exclusions of `dv/coverage_exclusions.txt` | 90 percent of lines and of branches in every unit, and the test plan's cover points | 99.7 percent of lines (3,116 of 3,124), 96.6 percent of branches (4,210 of 4,356), every unit at 93.0 percent or more of branches and 98.7 percent or more of lines, 65 of 65 cover points hit, from the top-level runs of the clean-clone run of commit 9511aea (the report was taken again from those runs after the exclusions were moved to the revised RTL lines) | `make test`, `make coverage` |
+| `bash .ci/run`, clean clone, empty compiler cache, commit 9511aea | 30 minutes for the whole run, 10 for lint, test and elab | eight cores: 1,309 s for the whole run, 693 s for lint, elab and test | `bash .ci/run` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
 | Murphi live-context model | under 5 minutes | 1,018,846 states in 131 s | `make model` |
 
@@ -283,12 +285,11 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Configuration write under traffic | weakness | For memory requests and completions received between a configuration write and its completion, the model accepts every outcome that the registers before and after each write in flight give (another port, a UR or CA answer, or a drop with its record), and `bus_reprogram` moves windows and bus ranges between ports and to nowhere under traffic. Messages and configuration requests are still routed with the registers the model holds when it sees their eop, and the receive checks (Max_Payload_Size) use the value in force at the eop. An outcome left open expects no error message for its error kind, and a poisoned TLP left open counts its POISONED record even when it is dropped. `random_events` still reprograms only once traffic has settled. |
 | Interrupts and configuration writes | weakness | The model accepts the messages of either value of the interrupt enables (Interrupt Disable, MSI Enable, the event enables and INT_EN) for a link change or containment while a write to them is in flight, each as optional, so it does not check that an Assert_INTx and Deassert_INTx pair is complete there. `intx_aggregate` still waits for the completion of each such write before it changes a link, so no test puts a bridge event inside that interval. |
 | Progress check per port | weakness | Every top-level test fails when an open port with partner credits for a 512-byte TLP in every class, transmit ready and a TLP owed to it accepts no beat for 2,048 ready cycles. The longest wait seen was 55 cycles. The check covers the transmit side only. A port whose partner never gets receive credits back is caught only by the 100,000-cycle check of `random_events` and the idle credit check at the end of a test. |
-| Coverage per unit | weakness | The totals meet the 90 percent target, but the configuration unit (79.8 percent of lines, 72.5 percent of branches), the generator (87.8 percent of lines) and the routing unit (62.5 percent of branches) are below it on their own. The unhit lines are listed in `build/coverage/uncovered.txt` after a run and have not been gone through. |
-| `make formal` | partial | The ingress credit manager (depth 6) and the egress scheduler (depth 8) are bounded only, because k-induction of the credit manager gave no answer in 4 minutes. The credit counters do not wrap within that depth, and a planted fault in the credit manager's shrink step passes the depth-6 check, because a grow followed by a shrink needs about 9 cycles from reset. The scheduler bound covers one port source and the generator, not the weighted round robin between ports. Banks of 16 and 64 rows and the 1,024-line counter are not proved. The order queue's pop checks run in the proof only, because the queue cannot tell a drain of a closed port from a send. The credit manager checkers run in the ingress unit testbench, the buffer bank checkers in the buffer unit testbench and the order-queue checkers in the order-queue unit testbench. The scheduler, path and order-queue checkers run in the egress unit testbench, which now changes a partner's infinite-credit flags and limits only while fc_limit_valid is low, as the data link layer contract of the interface specification requires. Its random traffic phases therefore take new flags only at a reopen or reset, and credit flags are not changed under traffic. |
+| `make formal` | partial | The order queue is proved with its FIFOs capped at 2 entries (a depth parameter of the proof harness), below the 3 entries that the spare entries give in both builds. Interactions between the non-posted and completion FIFOs of one path are bounded to depth 8 only. The egress scheduler is bounded to depth 8 for one port source and the generator, and the round robin between ports is proved only with infinite credits, weights of 0 or 1 and TLPs of 31 or 32 data credits, with at most 7 decisions passing over an eligible head. The ingress credit manager is proved by induction only with 3-bit and 5-bit counters and small credits, and its covers of a grow, a shrink and a wrap are run by hand, outside `make formal`. Banks of 16 and 64 rows and the 1,024-line counter are not proved. The order queue's pop checks run in the proof only, because the queue cannot tell a drain of a closed port from a send. The stale-token, round-robin, generator-read and reset-start checkers run in the egress, generator, containment and configuration unit testbenches. |
 | Timing after the revision | check not run | `make synth` met 575 MHz at the slow corner in both builds on the RTL before the revision of the reopen, spare-entry and INTx rules (commit 517b7a2). It has not been run on the revised RTL, in which the scheduler also weighs the stale bits of its heads and the nullified drain of the ingress store has a second line list and a rotating pick. |
 | Layout sign-off | check not complete | `make pnr` lays out units with the stock flow at both corners. Only the two routing units of the storage build have been laid out: the x4 routing unit (3,060 cells, worst setup 504.9 ps at WC and 875.3 ps at BC, worst hold 8.4 and 20.1 ps) and the upstream routing unit (3,043 cells, setup 481.7 and 882.8 ps, hold 18.5 and 26.2 ps, on the second attempt with a 20 ps hold margin after -0.1 ps at WC on the first), each with every net routed and no router DRC violation. The buffer (298,455 cells with 32 macros), the x8 egress (90,762), the containment unit (68,139), the x8 ingress (62,746), the x4 egress (47,691) and the x4 ingress (46,064) are above 40,000 cells and have no reduced configuration. The buffer cannot be reduced through its parameters, because the line width and the bank count are package constants. The generator (22,727 cells) and the configuration unit (19,074) were not laid out, and no unit of the accelerator build was synthesized alone. The x4 routing unit was laid out before the hold margin was added. |
 | Gate-level checks | check not run | `make gls` has not finished on either build. The storage netlist synthesis was still in technology mapping after 2.5 hours on a loaded machine, the accelerator build was not synthesized, and the smoke test on a whole netlist has not been tried. The reset testbench and the macro models were run only on small netlists. |
-| CI time on two cores | target missed | On two cores (`taskset -c 0,1`, so `JOBS` was 2) a clean-clone `bash .ci/run` of commit eb720f7, which differs from the final tree only in the egress unit testbench and documents, took 3,038 s for the whole run (5,991 s of CPU) and 1,491 s for lint, elab and test, against 30 and 10 minutes. It passed with `179 passed, 0 failed`, and its build folder peaked at 3,244 MB. |
+| CI time | target missed | On eight cores a clean-clone `bash .ci/run` of commit 9511aea took 693 s for lint, elab and test against the aim of ten minutes, and 1,309 s for the whole run (within thirty minutes). The fast path is now compiled at `-O1`, after the earlier cuts of the unit testbench builds, and the builds of the two top-level testbenches with coverage still take 483 and 461 s of wall time. On two cores (`taskset -c 0,1`) a clean-clone run of an earlier tree (commit eb720f7) took 3,038 s for the whole run and 1,491 s for lint, elab and test. The revised tree was not timed on two cores. |
 | Reopen checks | weakness | The model checks the reopen bound only where the release write's completion leaves before the reopen, because it cannot see the cycle the write takes effect. Reopens before that completion are counted and not judged. `stall_stale_backlog` leaves no stale TLP queued toward the port at its link-up on the current RTL, because the single-beat stream drains before the link comes up, so the case of the design review row DR-25 is checked at the top level only as far as no STALL trigger follows the reopen. The egress unit testbench answers up to 17 stale requests per egress after a reopen. |
 | Shared-pool give-back | failing test | `throughput_pool_drained` (storage): when the drives return their credits, the upstream posted class gives 18 lines back to the shared pool where the interface specification (Credits and buffer) stops at 17, the point where the pool holds 24 free lines again. The class ends 12 data credits above its minimum instead of 16. The cause in the ingress credit manager has not been located. The throughput part of the test meets its target (54.0 bytes per cycle). |
 | Poisoned configuration write to a local bridge | weakness | It is answered UR through routing. Its completer ID carries the bus number that the addressed bridge captured, which differs from the bus of the request until that bridge has seen a Type 0 write since reset or after the internal bus number changed. It sets UNSUPPORTED in that bridge, and it is not ordered with the completions of local configuration accesses. Found by reasoning. `route_bridge_id` writes the bridge before the poisoned write and passes. |
