@@ -131,7 +131,7 @@ to the revision, and DR-21 to DR-25 were found in the revised plan.
      - A drain of a closed port handed hundreds of lines back to the one-line-per-cycle free port of the source ingress, so nullified entries waited behind them past the bound and a TLP within credits was dropped as OVERFLOW. In the accelerator build the healthy peer source was then contained.
      - serious
      - Nullified disposals have strict priority on the line-list read and the line free port, and a counted disposal gives way between two lines. The bound is stated with drains in progress and asserted.
-     - Top-level test ``drain_spares``, both builds
+     - Top-level test ``drain_spares``, both builds, and the free-latency assertion in every run. The nullified drain of the ingress store also takes its entries in rotation and queues a second line list, after ``nullify_spares`` showed an entry held 34 cycles while lower-numbered entries went first.
    * - DR-23
      - An Assert_INTx queued behind stalled posted writes of a drive was consumed after the drive's surprise removal had cleared its wires, so the wire stayed asserted with no device left to deassert it.
      - serious
@@ -146,7 +146,7 @@ to the revision, and DR-21 to DR-25 were found in the revised plan.
      - The stall timer counted stale tokens drained after a reopen, so a healthy port with a small stall timeout was contained again for a stall.
      - minor
      - The stall timer counts only while a fresh token is queued toward the port.
-     - Top-level test ``stall_stale_backlog``, both builds
+     - Top-level test ``stall_stale_backlog``, both builds, which checks that no STALL trigger follows the reopen but drains its stale TLPs before the link-up, so no stale backlog meets the timer there (see the known issues of the README); egress unit testbench (stale requests answered after a reopen)
    * - SR-1
      - A drive keeps its link up but stops returning credits. TLPs toward it wait forever, and the upstream entries they hold are never freed.
      - serious
