@@ -102,6 +102,11 @@ limit is set well above these waits, and a port starved while other ports keep
 moving still fails within it. You can set another limit with
 ``+port_progress_limit=N``, where 0 turns the check off.
 
+Seeds 4 to 23 of ``random`` and ``random_events`` were run once outside the
+suite on both builds, on the testbench binaries of the clean-clone
+``bash .ci/run`` of commit 9511aea (80 runs). All passed, so no seed was added
+to the suite.
+
 You run one seed outside the suite on a built testbench as
 ``build/tb_storage/Vqps_tb_top +test=random_events +seed=N +verilator+seed+N
 +verilator+rand+reset+2``, and ``+verbose`` adds the expectations, deliveries
