@@ -743,6 +743,8 @@ endclass
 
 // Aggregation and swizzling of the INTx wires of several devices and the bridges
 class qps_test_intx_aggregate extends qps_intx_test;
+  bit write_done;
+
   function new();
     super.new("intx_aggregate");
   endfunction
@@ -835,8 +837,101 @@ class qps_test_intx_aggregate extends qps_intx_test;
     for (int port = 1; port < NUM_PORTS; port++)
     for (int line = 0; line < 4; line++) if (port_wires[port][line]) intx(port, line, 1'b0);
     check(seen == 4'h0, $sformatf("upstream wires %04b after the deasserts", seen));
+    events_inside_writes();
     late_message();
     hot_reset();
+  endtask
+
+  // Send a write to bridge 2 and change the link of port 2 once the model holds the write and
+  // before its completion arrives. Returns whether the link changed inside that interval.
+  task write_around_link(int offset, bit [31:0] data, bit own, bit up, string what,
+                         output bit during);
+    bit [3:0] previous = seen;
+    int waited = 0;
+
+    // Start the write with the host stalled. The stall holds back its completion, because a link-up
+    // takes up to 24 training cycles and could otherwise land after it.
+    env.dll[0].tx.stall = 1'b1;
+    write_done = 1'b0;
+    fork
+      begin
+        write_bridge(2, offset, data, 4'b0011);
+        write_done = 1'b1;
+      end
+    join_none
+
+    // Wait for its header
+    while (!env.model.interrupt_write_pending() && !write_done && waited < 2000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+
+    // Change the link
+    env.dll[2].enable_link = up;
+    waited = 0;
+    while (env.dll[2].link_up != up && waited < 20000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    during = env.model.interrupt_write_pending() && !write_done;
+    check(env.dll[2].link_up == up, $sformatf("port 2 link still %s", up ? "down" : "up"));
+    note($sformatf("link of port 2 %s %s the write that %s", up ? "up" : "down",
+                   during ? "inside" : "outside", what));
+
+    // Let the write complete
+    env.dll[0].tx.stall = 1'b0;
+    waited = 0;
+    while (!write_done && waited < 40000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    check(write_done, $sformatf("no completion for the write that %s", what));
+    own_inta[2] = own;
+    if (!up) port_wires[2] = 4'h0;
+    expect_wires(previous, $sformatf("link %s inside the write that %s", up ? "up" : "down", what));
+  endtask
+
+  // Link changes of port 2 while a write to an interrupt enable of bridge 2 waits for its
+  // completion. Data Link Layer State Changed is cleared ahead of each change, so the change sets
+  // it and the old and new enables give different own INTA levels.
+  task events_inside_writes();
+    bit during[4];
+    int count = 0;
+    note("link changes of port 2 inside writes to the interrupt enables of bridge 2");
+
+    // Disable the surprise-down trigger
+    write_bridge(2, REG_CTN_CTL, 32'h0000_021e);
+
+    // Slot Control disables the event across a link-down
+    write_bridge(2, REG_SLOT_CONTROL, 32'h0100_0000, 4'b1000);
+    own_write(2, REG_SLOT_CONTROL, 32'h0000_1020, 4'b0011, 1'b0, "enables its link event");
+    write_around_link(REG_SLOT_CONTROL, 32'h0000_0000, 1'b0, 1'b0, "disables the link event",
+                      during[0]);
+
+    // Slot Control enables the event across a link-up
+    own_write(2, REG_SLOT_CONTROL, 32'h0100_0000, 4'b1000, 1'b0, "clears its link event");
+    write_around_link(REG_SLOT_CONTROL, 32'h0000_1020, 1'b1, 1'b1, "enables the link event",
+                      during[1]);
+
+    // Interrupt Disable set across a link-down
+    own_write(2, REG_SLOT_CONTROL, 32'h0100_0000, 4'b1000, 1'b0, "clears its link event");
+    write_around_link(REG_COMMAND, 32'h0000_0406, 1'b0, 1'b0, "sets Interrupt Disable",
+                      during[2]);
+
+    // Interrupt Disable cleared across a link-up
+    own_write(2, REG_SLOT_CONTROL, 32'h0100_0000, 4'b1000, 1'b0, "clears its link event");
+    write_around_link(REG_COMMAND, 32'h0000_0006, 1'b1, 1'b1, "clears Interrupt Disable",
+                      during[3]);
+
+    // Restore bridge 2
+    own_write(2, REG_SLOT_CONTROL, 32'h0100_0000, 4'b1000, 1'b0, "clears its link event");
+    own_write(2, REG_SLOT_CONTROL, 32'h0000_0000, 4'b0011, 1'b0, "disables its link event");
+    write_bridge(2, REG_CTN_CTL, 32'h0000_021f);
+
+    foreach (during[i]) count += during[i];
+    $display("MEASURED intx_aggregate: %0d of 4 link changes of port 2 inside a write to an interrupt enable of bridge 2",
+             count);
+    check(count == 4, $sformatf("%0d of 4 link changes fell inside their write", count));
   endtask
 
   // Link Disable clears the wires at the link-down it causes, so a message consumed after the
