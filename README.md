@@ -283,7 +283,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Slow drive | weakness | The port models send receive beats at full rate, so the Gen1 drive of `link_down_cut_through` is approximated by 80 percent idle cycles between its beats. The start rule for a slower source lets the switch hold that drive's 512-byte write until its tail, so the test accepts a link-down before port 0 starts it, and the cut-through case from a drive is checked on the Gen5 drive. |
 | Log FIFO after a port closes | weakness | The switch writes the PORT_CLOSED records of a closing port in an order the specification leaves open, so the model stops comparing a log's FIFO registers once two different records may have landed in either order. The record counters are still compared. |
 | Configuration write under traffic | weakness | For memory requests and completions received between a configuration write and its completion, the model accepts every outcome that the registers before and after each write in flight give (another port, a UR or CA answer, or a drop with its record), and `bus_reprogram` moves windows and bus ranges between ports and to nowhere under traffic. Messages and configuration requests are still routed with the registers the model holds when it sees their eop, and the receive checks (Max_Payload_Size) use the value in force at the eop. An outcome left open expects no error message for its error kind, and a poisoned TLP left open counts its POISONED record even when it is dropped. `random_events` still reprograms only once traffic has settled. |
-| Interrupts and configuration writes | weakness | The model accepts the messages of either value of the interrupt enables (Interrupt Disable, MSI Enable, the event enables and INT_EN) for a link change or containment while a write to them is in flight, each as optional, so it does not check that an Assert_INTx and Deassert_INTx pair is complete there. `intx_aggregate` still waits for the completion of each such write before it changes a link, so no test puts a bridge event inside that interval. |
+| Interrupts and configuration writes | weakness | The model accepts the messages of either value of the interrupt enables (Interrupt Disable, MSI Enable, the event enables and INT_EN) for a link change or containment while a write to them is in flight, each as optional, so it does not check that an Assert_INTx and Deassert_INTx pair is complete there, nor that the switch sent the messages of the old value. `intx_aggregate` changes the link of a port four times while a write to Slot Control or to Interrupt Disable of its bridge waits for its completion. A write to MSI Control or QPS_CTN_CTL, and a containment inside such a write, are not exercised. |
 | Progress check per port | weakness | Every top-level test fails when an open port with partner credits for a 512-byte TLP in every class, transmit ready and a TLP owed to it accepts no beat for 2,048 ready cycles. The longest wait seen was 55 cycles. The check covers the transmit side only. A port whose partner never gets receive credits back is caught only by the 100,000-cycle check of `random_events` and the idle credit check at the end of a test. |
 | `make formal` | partial | The order queue is proved with its FIFOs capped at 2 entries (a depth parameter of the proof harness), below the 3 entries that the spare entries give in both builds. Interactions between the non-posted and completion FIFOs of one path are bounded to depth 8 only. The egress scheduler is bounded to depth 8 for one port source and the generator, and the round robin between ports is proved only with infinite credits, weights of 0 or 1 and TLPs of 31 or 32 data credits, with at most 7 decisions passing over an eligible head. The ingress credit manager is proved by induction only with 3-bit and 5-bit counters and small credits, and its covers of a grow, a shrink and a wrap are run by hand, outside `make formal`. Banks of 16 and 64 rows and the 1,024-line counter are not proved. The order queue's pop checks run in the proof only, because the queue cannot tell a drain of a closed port from a send. The stale-token, round-robin, generator-read and reset-start checkers run in the egress, generator, containment and configuration unit testbenches. |
 | Timing after the revision | check not run | `make synth` met 575 MHz at the slow corner in both builds on the RTL before the revision of the reopen, spare-entry and INTx rules (commit 517b7a2). It has not been run on the revised RTL, in which the scheduler also weighs the stale bits of its heads and the nullified drain of the ingress store has a second line list and a rotating pick. |
