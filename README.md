@@ -211,7 +211,10 @@ with `204 passed, 1 failed`. The failure was the coverage phase, because the
 exclusions still named the RTL lines from before the revision. After they
 were moved (commit d672c9e), `make coverage` on the coverage files of that run
 passed. The commits after 9511aea change the coverage exclusions, documents
-and the text of one printed line.
+and the text of one printed line. A second clean-clone run, of commit
+a2e429c on eight cores while two testbench builds ran beside it, ended with
+`205 passed, 0 failed` in 1,631 s (test phase 875 s). The round of
+`intx_aggregate` added after it was run on both builds alone.
 
 | Phase | Make target | Wall time | CPU time |
 |---|---|---|---|
