@@ -193,9 +193,9 @@ The DLLs are testbench models, and they follow this contract. The switch
 relies on it.
 
 #. While fc_valid is low the transaction layer is not ready. The DLL then holds
-   its link in DL_Down, keeps link_up and fc_limit_valid low and sends no
-   receive beat. If fc_valid falls while the link is up, the DLL takes the
-   link down.
+   its link in DL_Down, keeps link_up and fc_limit_valid low and starts no
+   receive TLP. The rest of a TLP already started can follow until link_up
+   falls. If fc_valid falls while the link is up, the DLL takes the link down.
 #. FC initialization uses the fc_adv values present in the cycle fc_valid
    rises. The DLL raises link_up and fc_limit_valid once its own FC
    initialization is done, and fc_limit and fc_inf are valid while
@@ -214,7 +214,9 @@ relies on it.
    with link_up low is not delivered.
 #. A nullified TLP consumes no credit on either side.
 #. The DLL raises link_up only while link_disable and hot_reset are low, and
-   takes the link down within a bounded time after either rises.
+   takes the link down within a bounded time after either rises. The DLL
+   takes link_up low at the earliest in the cycle after fc_valid falls or
+   link_disable or hot_reset rises.
 
 Flow control
 ------------
@@ -286,7 +288,9 @@ bridge.
 
 Each bridge captures a bus number from every Type 0 configuration write that
 it completes (the Bus Number field of the request as the bridge receives it)
-and uses it in the Requester ID or Completer ID of the TLPs it originates. The
+and uses it in the Requester ID or Completer ID of the TLPs it originates. A
+downstream bridge takes a Type 1 write on the internal bus that it completes
+as such a write. The
 ID of a bridge is that bus number, device 0 for the upstream bridge or device
 k-1 for downstream bridge k, and function 0. The captured bus number resets
 to 0.
@@ -561,7 +565,10 @@ QPS_ARB_WEIGHT holds one 8-bit weight per source port (port p in bits
 send to this egress is RW with reset 8, and the others are RO 0. Port 0 is a
 source of every downstream egress, every downstream port is a source of the
 upstream egress, and in the accelerator build each downstream port is a source
-of the other. A weight of 0 acts as 1.
+of the other. A weight of 0 acts as 1. After the generator, the egress
+serves its source ports in deficit round robin. It refills a port by 32 data
+credits times its weight and charges a TLP its data credits plus one, so the
+shares of sources that all have TLPs waiting follow their weights.
 
 The log header registers show the TLP header with TLP byte 4i in bits 31:24 of
 QPS_LOG_HDRi and byte 4i+3 in bits 7:0. The header is logged as received. It
@@ -781,12 +788,13 @@ Fmt and Type       CplD for a successful configuration read, with Length 1. CplL
                    Cpl for every other answer, with Length 0.
 Completion status  SC for a local configuration access, UR or CA as the rule that answered it says.
 BCM                0
-Byte Count         Memory read: the byte count of the whole request from Length, First DW BE and Last
-                   DW BE as PCIe defines it (1 for a zero-length read). AtomicOp: the size of the
-                   original value, which is the payload size for FetchAdd and Swap and half of it for
-                   CAS. Every other request: 4.
-Lower Address      Memory read: address bits 6:2 of the request with bits 1:0 from the position of
-                   the lowest enabled byte in First DW BE (0 if none). Every other request: 0.
+Byte Count         Memory read (MRd or MRdLk): the byte count of the whole request from Length, First
+                   DW BE and Last DW BE as PCIe defines it (1 for a zero-length read). AtomicOp: the
+                   size of the original value, which is the payload size for FetchAdd and Swap and
+                   half of it for CAS. Every other request: 4.
+Lower Address      Memory read (MRd or MRdLk): address bits 6:2 of the request with bits 1:0 from the
+                   position of the lowest enabled byte in First DW BE (0 if none). Every other
+                   request: 0.
 Requester ID, Tag  Copied from the request, including Tag bits 9:8.
 TC, Attr           Copied from the request (TC, Relaxed Ordering, No Snoop, ID-Based Ordering).
 Completer ID       See the next table.
@@ -913,7 +921,8 @@ decided by the first rule that applies in this list.
    (see Containment) and before the port reopens. The TLP is dropped as
    CONTAINED, and no other check is made.
 #. Truncated. No beat of the open TLP arrives for more than the RX gap limit
-   (in cycle t + 65 after the last beat in cycle t). The TLP is dropped as
+   (in cycle t + 65 after the last beat in cycle t, if that cycle brings no
+   beat of the TLP). The TLP is dropped as
    TRUNCATED, and later beats up to and including the next eop beat without
    sop are discarded without a record.
 #. Malformed and overflow checks, in the order of the next table. The first
@@ -966,7 +975,9 @@ non-posted header credit.
 A malformed or overflowing request is dropped and is never answered.
 
 A TLP that is dropped gets exactly one log record, with the reason of the rule
-that dropped it. A poisoned TLP (EP set) that is not dropped is forwarded or
+that dropped it. A TLP is poisoned when EP is set and it has data (Fmt bit 1).
+EP on a TLP without data is ignored, and the TLP is forwarded or answered
+unchanged. A poisoned TLP that is not dropped is forwarded or
 answered as usual, with EP unchanged, and gets one log record of reason
 POISONED. A poisoned TLP that is later discarded toward a closed port gets two
 records, POISONED in the log of the port that received it and PORT_CLOSED in
@@ -1126,9 +1137,10 @@ seen low since it closed, whatever the trigger was, so a credit of the old
 link can never be counted against the new one. The egress starts a TLP only
 while link_up and fc_limit_valid are both high, and a take-back that meets a
 pick in the same cycle loses (the picked TLP is then nullified or delivered).
-When the port is released and holds nothing, dn_link_disable falls and
-dn_fc_valid rises in the same cycle (unless Link Disable or Secondary Bus
-Reset keeps the link off), with fc_adv at the initial credits of the port.
+When the port is released and holds nothing, dn_link_disable falls (unless
+Link Disable is set) and dn_fc_valid rises in the same cycle, also while Link
+Disable or Secondary Bus Reset holds the link off, with fc_adv at the initial
+credits of the port.
 The port is open again from the cycle after link_up rises. Because no TLP
 becomes fresh while the port is closed, the wait is bounded by what the port
 held at the close, and a stream of requests toward a closed port cannot hold
@@ -1238,7 +1250,8 @@ QPS_CTN_STS is enabled by INT_EN. With MSI Enable set, the bridge sends one
 MSI write each time an enabled event's status bit changes from 0 to 1. With
 MSI Enable clear, the bridge's own INTA is asserted while any enabled event's
 status bit is set and Interrupt Disable is clear, and Interrupt Status
-follows the same condition without Interrupt Disable. The own INTA is not
+follows the same condition without Interrupt Disable. With MSI Enable set,
+Interrupt Status reads 0. The own INTA is not
 cleared by a link-down or containment. The upstream bridge has no interrupt.
 
 Resets
@@ -1370,7 +1383,9 @@ Upstream egress throughput              Storage build, four drives each returnin
                                         4 KB reads, counted over 20,000 cycles at the upstream egress            per cycle
 Idle cut-through latency                From the cycle of the sop beat at an ingress to the cycle the first      <= 32 cycles
                                         transmit beat is valid, every port pair, any TLP up to 512 bytes of
-                                        payload with a 4-dword header and a digest, idle switch
+                                        payload with a 4-dword header and a digest, idle switch, both
+                                        links at Gen5 and full width, receive beats back to back or at
+                                        the link rate
 Clock                                   ASAP7 slow corner                                                        575 MHz
 ======================================  =======================================================================  ============
 
