@@ -20,12 +20,17 @@ status, a crash, a build error and the 900 s wall-clock limit all count as
 failures.
 
 A test listed in ``dv/known_failing.txt`` is reported as ``KNOWN-FAIL`` and
-does not fail the run, unless it left no exit status. A listed test that hit
-the wall-clock limit is reported as a known failure with that cause, and an
-unlisted one fails the run. A listed test that passes is reported as ``LISTED-BUT-PASSES`` and a listed
-name that no run has as ``LISTED-BUT-NOT-RUN``, and both fail the run, so
-you must remove such a line from the list and from the known issues of the
-README. The run ends with ``tests: N passed, M failed``.
+does not fail the run only when it fails with its listed failure and nothing
+else. Each line gives the text that every ``ERROR`` line of that failure
+carries. The run must exit with status 1 and print its summary line with
+failures, every ``ERROR`` line must carry the listed text, and the log must
+hold no simulator error, assertion, watchdog or other fatal message. Any
+other failure of a listed test, a wall-clock time-out or a missing exit
+status included, is reported as ``NOT-THE-LISTED-FAILURE`` and fails the
+run. A listed test that passes is reported as ``LISTED-BUT-PASSES`` and a
+listed name that no run has as ``LISTED-BUT-NOT-RUN``, and both fail the
+run, so you must remove such a line from the list and from the known issues
+of the README. The run ends with ``tests: N passed, M failed``.
 
 .. list-table::
    :header-rows: 1

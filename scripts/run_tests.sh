@@ -98,12 +98,33 @@ echo "tests: ${#builds[@]} builds and $((${#runs[@]} + 2)) runs on $jobs jobs"
 make -k -j "$jobs" -f "$pool" all
 echo "tests: pool finished"
 
-# Known failing tests stay in the suite and are reported, but do not fail the run
-mapfile -t known_list < <(grep -v '^#' dv/known_failing.txt 2>/dev/null | awk 'NF {print $1}')
+# Known failing tests stay in the suite and are reported, but do not fail the run. Each line gives
+# the run, the text of its listed failure in double quotes, and the cause.
+known_list=()
+declare -A known_failure
+while read -r item rest; do
+  known_list+=("$item")
+  known_failure[$item]=$(sed -nE 's/^"([^"]+)".*/\1/p' <<<"$rest")
+  [ -n "${known_failure[$item]}" ] || echo "tests: dv/known_failing.txt gives no quoted failure for $item"
+done < <(grep -v '^#' dv/known_failing.txt 2>/dev/null | awk 'NF')
 is_known() {
   local item
   for item in "${known_list[@]}"; do [ "$item" = "$1" ] && return 0; done
   return 1
+}
+
+# Accept a listed run only when it failed its checks and every failure it printed is the listed one:
+# exit status 1, a summary line with failures, every ERROR line carrying the listed text, and no
+# simulator error, assertion, watchdog or further fatal message. A time-out or crash is never listed.
+listed_failure_only() {
+  local name=$1 log=$2 rc=$3 text=${known_failure[$1]}
+  [ -n "$text" ] && [ "$rc" = 1 ] || return 1
+  grep -qE ': [0-9]+ passed, [1-9][0-9]* failed$' "$log" || return 1
+  grep -q 'ERROR: ' "$log" || return 1
+  grep 'ERROR: ' "$log" | grep -vqF -- "$text" && return 1
+  grep -q '%Error' "$log" && return 1
+  grep '%Fatal' "$log" | grep -vqE ' failed$' && return 1
+  return 0
 }
 
 # Judge every expected build and run, so that a missing log or status is a failure
@@ -142,14 +163,11 @@ for run in "${runs[@]}" "cocotb_storage" "cocotb_accel"; do
       passed=$((passed + 1))
       echo "PASS $name"
     fi
-  elif is_known "$name" && [ "$rc" != missing ]; then
+  elif is_known "$name" && listed_failure_only "$name" "$log" "$rc"; then
     known=$((known + 1))
-    if [ "$rc" = 124 ]; then
-      echo "KNOWN-FAIL $name (wall-clock time-out, listed in dv/known_failing.txt)"
-    else
-      echo "KNOWN-FAIL $name (listed in dv/known_failing.txt)"
-    fi
+    echo "KNOWN-FAIL $name (listed in dv/known_failing.txt)"
   else
+    is_known "$name" && echo "NOT-THE-LISTED-FAILURE $name (it failed otherwise than dv/known_failing.txt lists)"
     failed=$((failed + 1))
     if grep -qs "No space left on device" "$log"; then
       disk_full+=("$name")
