@@ -1655,8 +1655,9 @@ end cells.
 Layout results
 ~~~~~~~~~~~~~~
 
-Slack is in ps, area in um2. Every figure in this table was printed by
-``make pnr`` on the RTL of this tree.
+Slack is in ps, area in um2. Both units were laid out by ``make pnr`` on
+commit 9d568e4, whose ``rtl/qps_route.sv`` and ``rtl/qps_pkg.sv`` are those
+of this tree, so the layouts stand for the routing units of this tree.
 
 .. list-table::
    :header-rows: 1
@@ -1672,66 +1673,41 @@ Slack is in ps, area in um2. Every figure in this table was printed by
      - BC hold worst, total
      - DRC
      - Unrouted nets
+   * - ``storage:qps_route:0``
+     - 3,232
+     - 369.7
+     - 19.2%
+     - 0
+     - 473.1, 0
+     - 22.8, 0
+     - 867.2, 0
+     - 27.4, 0
+     - 0
+     - 0
    * - ``storage:qps_route:1``
-     - 3,060
-     - 340.6
-     - 18.9%
+     - 3,071
+     - 342.9
+     - 17.9%
      - 0
-     - 504.9, 0
-     - 8.4, 0
-     - 875.3, 0
-     - 20.1, 0
-     - 0
-     - 0
-   * - ``storage:qps_route:0``, first attempt
-     - 3,009
-     - 349.8
-     - 19.3%
-     - 0
-     - 497.9, 0
-     - -0.1, -0.1
-     - 879.7, 0
-     - 16.2, 0
-     - 0
-     - 0
-   * - ``storage:qps_route:0``, second attempt
-     - 3,043
-     - 352.3
-     - 19.5%
-     - 0
-     - 481.7, 0
-     - 18.5, 0
-     - 882.8, 0
-     - 26.2, 0
+     - 501.7, 0
+     - 23.2, 0
+     - 862.1, 0
+     - 30.0, 0
      - 0
      - 0
 
-The x4 routing unit and the first attempt of the upstream routing unit were
-laid out before ``HOLD_SLACK_MARGIN`` was added to ``syn/pnr.mk``, with the
-flow's hold repair aiming at zero slack. The second attempt of the upstream
-routing unit ran from clock tree synthesis on with the margin, on the same
-placement. Both routing units meet every sign-off figure. The x4 routing
-unit (port 1) has not been laid out again with the margin.
-
-The die of a routing unit (44.6 um square) is set by its 1,281 port bits, of
-which the configuration snapshot takes 1,125. The x4 routing unit took
-3,025 s from synthesis to the final step on three cores of a shared machine,
-most of it in detailed routing (31 minutes, 2.4 GB).
-
-In its first attempt the upstream routing unit (port 0) missed hold at the
-slow corner by 0.09 ps on one path, from the input ``snap[650]`` to the flop
-``decode_data[66]``. The path has the minimum input delay of 40 ps and two cells, and it arrives
-at 103.50 ps against a clock latency of 90.51 ps and a hold time of 13.08 ps.
-The flow repairs hold after clock tree synthesis and after global routing,
-on estimated parasitics, and this path came out short only with the
-extracted parasitics of the routed unit. The margin in ``syn/pnr.mk`` makes
-those repairs aim at 20 ps. The second attempt took 824 s from clock tree
-synthesis to the final step.
+Both routing units meet every sign-off figure. The die of a routing unit
+(46.0 um square) is set by its 1,289 port bits, of which the configuration
+snapshot takes 1,125. Each unit took 955 s from synthesis to the final step
+on two cores, with the other unit and several testbench builds sharing the
+machine. The hold repair aims at 20 ps above zero (``HOLD_SLACK_MARGIN`` in
+``syn/pnr.mk``), because its estimate before detailed routing can come out
+short of the routed result.
 
 Every other unit configuration has not been laid out. The table gives the
 cells of those that were synthesized with ``syn/pnr.mk`` (the flow's
 ``synth`` step, as ``make pnr`` runs it). They are six to a hundred times
-the size of a routing unit, whose layout took 50 minutes. The buffer
+the size of a routing unit, whose layout took 16 minutes. The buffer
 floorplan was run with the flow's ``floorplan`` step and the same
 configuration.
 

@@ -261,7 +261,7 @@ coverage files of those runs.
 | Free latency of a nullified header-store entry, eop to free | at most 18 cycles (microarchitecture document, Spare entries), asserted in every run | worst 15 cycles (`drain_spares`, accelerator build), 13 in `nullify_spares` | `make test` |
 | Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 proved equivalent by SymbiYosys (M07, M25), 1 waived (M19), 0 survivors, in the clean-clone run of commit 9511aea | `make mutants` |
 | Formal checks at small sizes | every property proved or bounded as documented | 136 properties proved (order queue with FIFOs of 2 and stale stamps, buffer bank of 8 rows, ingress credit manager with narrow counters by induction, egress round robin between two port sources and the generator by induction of depth 16), 45 bounded to depth 8 (order queue with all three classes, egress scheduler), 70 s wall and 144 s CPU in the clean-clone run of commit 9511aea | `make formal` |
-| Unit layouts at 575 MHz, WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed | storage x4 routing unit: 3,060 cells, setup 504.9 ps (WC) and 875.3 ps (BC), hold 8.4 and 20.1 ps; storage upstream routing unit: 3,043 cells, setup 481.7 and 882.8 ps, hold 18.5 and 26.2 ps; 0 DRC violations and 0 unrouted nets in both. No other unit laid out (see known issues) | `make pnr` |
+| Unit layouts at 575 MHz, WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed | storage upstream routing unit: 3,232 cells, setup 473.1 ps (WC) and 867.2 ps (BC), hold 22.8 and 27.4 ps; storage x4 routing unit: 3,071 cells, setup 501.7 and 862.1 ps, hold 23.2 and 30.0 ps; 0 DRC violations and 0 unrouted nets in both, laid out on commit 9d568e4, whose routing unit and package are those of this tree. No other unit laid out (see known issues) | `make pnr` |
 | Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 176.3 ps, accelerator build 310.7 ps, 0 endpoints failing in either, on the RTL of commit 517b7a2, before the revision of the reopen, spare-entry and INTx rules (not run since, see known issues) | `make synth` |
 | Slack of the loops named by the design review | at least 0 | scheduler 401.8 ps, bank allocation 328.6 ps, free bitmap 287.5 ps (storage); 408.1, 364.4 and 337.2 ps (accelerator), RTL of commit 517b7a2 | `make synth` |
 | Cells and macros after synthesis | none given | storage 850,549 cells, 166,164 um2, 60 macros; accelerator 588,221 cells, 129,533 um2, 50 macros, RTL of commit 517b7a2 | `make synth` |
@@ -290,7 +290,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Progress check per port | weakness | Every top-level test fails when an open port with partner credits for a 512-byte TLP in every class, transmit ready and a TLP owed to it accepts no beat for 2,048 ready cycles. The longest wait seen was 55 cycles. The check covers the transmit side only. A port whose partner never gets receive credits back is caught only by the 100,000-cycle check of `random_events` and the idle credit check at the end of a test. |
 | `make formal` | partial | The order queue is proved with its FIFOs capped at 2 entries (a depth parameter of the proof harness), below the 3 entries that the spare entries give in both builds. Interactions between the non-posted and completion FIFOs of one path are bounded to depth 8 only. The egress scheduler is bounded to depth 8 for one port source and the generator, and the round robin between ports is proved only with infinite credits, weights of 0 or 1 and TLPs of 31 or 32 data credits, with at most 7 decisions passing over an eligible head. The ingress credit manager is proved by induction only with 3-bit and 5-bit counters and small credits, and its covers of a grow, a shrink and a wrap are run by hand, outside `make formal`. Banks of 16 and 64 rows and the 1,024-line counter are not proved. The order queue's pop checks run in the proof only, because the queue cannot tell a drain of a closed port from a send. The stale-token, round-robin, generator-read and reset-start checkers run in the egress, generator, containment and configuration unit testbenches. |
 | Timing after the revision | check not run | `make synth` met 575 MHz at the slow corner in both builds on the RTL before the revision of the reopen, spare-entry and INTx rules (commit 517b7a2). It has not been run on the revised RTL, in which the scheduler also weighs the stale bits of its heads and the nullified drain of the ingress store has a second line list and a rotating pick. |
-| Layout sign-off | check not complete | `make pnr` lays out units with the stock flow at both corners. Only the two routing units of the storage build have been laid out: the x4 routing unit (3,060 cells, worst setup 504.9 ps at WC and 875.3 ps at BC, worst hold 8.4 and 20.1 ps) and the upstream routing unit (3,043 cells, setup 481.7 and 882.8 ps, hold 18.5 and 26.2 ps, on the second attempt with a 20 ps hold margin after -0.1 ps at WC on the first), each with every net routed and no router DRC violation. The buffer (298,455 cells with 32 macros), the x8 egress (90,762), the containment unit (68,139), the x8 ingress (62,746), the x4 egress (47,691) and the x4 ingress (46,064) are above 40,000 cells and have no reduced configuration. The buffer cannot be reduced through its parameters, because the line width and the bank count are package constants. The generator (22,727 cells) and the configuration unit (19,074) were not laid out, and no unit of the accelerator build was synthesized alone. The x4 routing unit was laid out before the hold margin was added. |
+| Layout sign-off | check not complete | `make pnr` lays out units with the stock flow at both corners. Only the two routing units of the storage build have been laid out, and both meet sign-off (see Measured results). The buffer (298,455 cells with 32 macros), the x8 egress (90,762), the containment unit (68,139), the x8 ingress (62,746), the x4 egress (47,691) and the x4 ingress (46,064) are above 40,000 cells and have no reduced configuration. The buffer cannot be reduced through its parameters, because the line width and the bank count are package constants. The generator (22,727 cells) and the configuration unit (19,074) were not laid out, and no unit of the accelerator build was synthesized alone. |
 | Gate-level checks | check not run | `make gls` has not finished on either build. The storage netlist synthesis was still in technology mapping after 2.5 hours on a loaded machine, the accelerator build was not synthesized, and the smoke test on a whole netlist has not been tried. The reset testbench and the macro models were run only on small netlists. |
 | CI time | target missed | On eight cores a clean-clone `bash .ci/run` of commit 9511aea took 693 s for lint, elab and test against the aim of ten minutes, and 1,309 s for the whole run (within thirty minutes). The fast path is now compiled at `-O1`, after the earlier cuts of the unit testbench builds, and the builds of the two top-level testbenches with coverage still take 483 and 461 s of wall time. On two cores (`taskset -c 0,1`) a clean-clone run of an earlier tree (commit eb720f7) took 3,038 s for the whole run and 1,491 s for lint, elab and test. The revised tree was not timed on two cores. |
 | Reopen checks | weakness | The model checks the reopen bound only where the release write's completion leaves before the reopen, because it cannot see the cycle the write takes effect. Reopens before that completion are counted and not judged. `stall_stale_backlog` leaves no stale TLP queued toward the port at its link-up on the current RTL, because the single-beat stream drains before the link comes up, so the case of the design review row DR-25 is checked at the top level only as far as no STALL trigger follows the reopen. The egress unit testbench answers up to 17 stale requests per egress after a reopen. In a trial copy of `stall_stale_backlog` that held the transmit of port 0 from the release write on, 16 stale TLPs were still owed, but dn_fc_valid of the port had not risen 3,000 cycles after the release and the port showed CONTAINED again. The release write's completion could not leave port 0 in that trial. Whether the switch or the trial is at fault has not been found, and the trial is not in the suite. |
