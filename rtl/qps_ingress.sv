@@ -99,6 +99,8 @@ module qps_ingress
     logic                    nullify;
     logic                    cut;
     logic                    length_bad;
+    logic                    fail_open;
+    logic                    fail_cut;
     logic [QPS_DWORDS_W-1:0] dwords;
   } beat_t;
 
@@ -138,7 +140,8 @@ module qps_ingress
   beat_t s5;
   info_t info5;
   logic [WIDTH-1:0] s5_data;
-  logic nullify_ahead;
+  logic drop_ahead;
+  logic fail_next;
   logic rx_busy;
 
   qps_ingress_rx #(
@@ -170,7 +173,8 @@ module qps_ingress
       .beat5(s5),
       .info5(info5),
       .data5(s5_data),
-      .nullify_ahead(nullify_ahead),
+      .drop_ahead(drop_ahead),
+      .fail_next(fail_next),
       .busy(rx_busy)
   );
 
@@ -211,6 +215,22 @@ module qps_ingress
 
   assign contain_late = contain_delay[3];
 
+  // A sop in stage 5 that fails the open TLP writes that TLP's record in this cycle, because its
+  // trigger counts from the sop. The failed TLP returned its credits and ended any stored copy a
+  // cycle earlier, while the sop was in stage 4. The new TLP was open at that trigger, so it is
+  // caught in flight when the trigger is enabled.
+  logic fail5;
+  qps_reason_e fail_reason;
+  logic fail_close;
+
+  always_comb begin
+    fail5 = s5.valid && s5.sop && s5.fail_open;
+    fail_reason = QPS_RSN_MALFORMED;
+    if (cur5.info.contained) fail_reason = QPS_RSN_CONTAINED;
+    else if (s5.fail_cut) fail_reason = QPS_RSN_TRUNCATED;
+    fail_close = PORT != 0 && fail5 && !cur5.info.contained && malformed_close;
+  end
+
   // Store nothing for a TLP already known to be dropped or nullified, so it takes no entry
   always_comb begin
     logic early_drop;
@@ -220,11 +240,11 @@ module qps_ingress
     fresh.info = info5;
     fresh.info.contained = contained5;
     early_drop = contained5 || info5.type_bad || info5.malformed || info5.overflow || poison_hit
-        || contain_late;
+        || contain_late || fail_close;
     fresh.poison = poison_hit;
     fresh.reason = QPS_RSN_OVERFLOW;
     if (route_rsp.target == QPS_TGT_DROP) fresh.reason = route_rsp.reason;
-    if (!early_drop && !nullify_ahead) begin
+    if (!early_drop && !drop_ahead) begin
       if (route_forward || route_rsp.target == QPS_TGT_UR
           || route_rsp.target == QPS_TGT_CONFIG) begin
         fresh.stored = alloc_ok;
@@ -243,8 +263,8 @@ module qps_ingress
   logic detach;
 
   always_comb begin
-    caught_now = contain_late || (!s5.sop && caught5);
-    detach = open5 && cur5.stored && contain_late && !(s5.valid && s5.eop);
+    caught_now = contain_late || (!s5.sop && caught5) || fail_close;
+    detach = open5 && cur5.stored && (contain_late || fail_next) && !(s5.valid && s5.eop);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -329,7 +349,8 @@ module qps_ingress
 
   // Tail decisions. A TLP caught in flight ends its stored copy at once as nullified, so that
   // every egress drops it and the store returns no credits. It then runs on unstored, and its
-  // real tail returns the credits and writes the record.
+  // real tail returns the credits and writes the record. A TLP failed by the sop in stage 4 has
+  // its real tail now, and its record follows with the sop.
   logic tail_stored;
   qps_tail_e tail_state;
   logic tail_record;
@@ -348,7 +369,10 @@ module qps_ingress
     tail_reason = verdict_reason;
     drop_hdr = '0;
     drop_data = '0;
-    if (s5.valid && s5.eop && !s5.nullify) begin
+    if (fail_next) begin
+      drop_hdr[tlp5.info.cls]  = RET_HDR_W'(1);
+      drop_data[tlp5.info.cls] = RET_DATA_W'(tlp5.info.credits);
+    end else if (s5.valid && s5.eop && !s5.nullify) begin
       if (tlp5.stored) begin
         if (verdict_drop) begin
           tail_record = 1'b1;
@@ -368,23 +392,63 @@ module qps_ingress
     end
   end
 
-  // Close the port from an enabled trigger at the tail until containment takes over
-  logic trigger_tail;
-  logic [1:0] closing_wait;
+  // Order the records of this cycle. At most two wait: one held from the last cycle and a new
+  // one, or the record of a failed TLP and the tail record of the sop that failed it. The older
+  // one goes first unless only the newer one is an enabled trigger, so that no trigger is late.
+  typedef struct packed {
+    logic                    valid;
+    logic                    closes;
+    qps_reason_e             reason;
+    logic [QPS_HDR_BITS-1:0] hdr;
+  } record_t;
+
+  record_t fail_rec;
+  record_t tail_rec;
+  record_t held;
+  record_t older;
+  record_t newer;
+  record_t rec_out;
+  logic held_valid;
+  logic rec_swap;
 
   always_comb begin
-    trigger_tail = 1'b0;
-    if (PORT != 0 && tail_record) begin
+    fail_rec = '{valid: fail5, closes: fail_close, reason: fail_reason, hdr: cur5.info.hdr};
+    tail_rec = '{valid: tail_record, closes: 1'b0, reason: tail_reason, hdr: tlp5.info.hdr};
+    if (PORT != 0) begin
       case (tail_reason)
-        QPS_RSN_MALFORMED, QPS_RSN_TRUNCATED: trigger_tail = malformed_close;
-        QPS_RSN_OVERFLOW: trigger_tail = overflow_close;
+        QPS_RSN_MALFORMED, QPS_RSN_TRUNCATED: tail_rec.closes = malformed_close;
+        QPS_RSN_OVERFLOW: tail_rec.closes = overflow_close;
         QPS_RSN_POISONED:
-        trigger_tail = poison_drop && qps_hdr_type(tlp5.info.hdr) == 5'b00000
+        tail_rec.closes = poison_drop && qps_hdr_type(tlp5.info.hdr) == 5'b00000
             && qps_hdr_has_data(tlp5.info.hdr);
         default: ;
       endcase
     end
+
+    older = fail5 ? fail_rec : tail_rec;
+    newer = '0;
+    if (held_valid) begin
+      newer = older;
+      older = held;
+      older.valid = 1'b1;
+    end else if (fail5) begin
+      newer = tail_rec;
+    end
+    rec_swap = newer.valid && newer.closes && !older.closes;
+    rec_out = rec_swap ? newer : older;
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_valid <= 1'b0;
+    else held_valid <= rec_swap || newer.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    held <= rec_swap ? older : newer;
+  end
+
+  // Close the port from an enabled trigger until containment takes over
+  logic [1:0] closing_wait;
 
   // Give up when contain_drop does not follow, which only a write to the trigger enables in
   // the trigger cycle can cause. Otherwise the port would drop everything while it stays open.
@@ -392,7 +456,7 @@ module qps_ingress
     if (!rst_n) begin
       closing <= 1'b0;
       closing_wait <= '0;
-    end else if (trigger_tail && !contain_drop) begin
+    end else if (rec_out.valid && rec_out.closes && !contain_drop) begin
       closing <= 1'b1;
       closing_wait <= '0;
     end else if (closing) begin
@@ -539,7 +603,7 @@ module qps_ingress
       .closed_valid(closed_valid),
       .closed_port(closed_port),
       .closed_hdr(closed_hdr),
-      .closed_ready(!tail_record),
+      .closed_ready(!older.valid),
       .empty(store_empty),
       .entries_in_use(entries_in_use)
   );
@@ -591,20 +655,20 @@ module qps_ingress
       log_valid  <= 1'b0;
       log_reason <= QPS_RSN_MALFORMED;
     end else begin
-      log_valid  <= tail_record || closed_valid;
-      log_reason <= tail_record ? tail_reason : QPS_RSN_PORT_CLOSED;
+      log_valid  <= rec_out.valid || closed_valid;
+      log_reason <= rec_out.valid ? rec_out.reason : QPS_RSN_PORT_CLOSED;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tail_record) log_hdr <= tlp5.info.hdr;
+    if (rec_out.valid) log_hdr <= rec_out.hdr;
     else if (closed_valid) log_hdr <= closed_hdr;
     log_closed_port <= closed_port;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) log_closed <= 1'b0;
-    else log_closed <= !tail_record && closed_valid;
+    else log_closed <= !rec_out.valid && closed_valid;
   end
 
   always_comb begin
@@ -785,6 +849,15 @@ module qps_ingress
 
   assert property (@(posedge clk) disable iff (!rst_n) lines_out <= 4'd12)
   else $error("qps_ingress: too many lines waiting for the buffer");
+
+  // A TLP failed by a sop is open in stage 5 while the sop is in stage 4, and unstored after
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fail_next |-> (open5 || (s5.valid && s5.sop)) && !(s5.valid && s5.eop))
+  else $error("qps_ingress: failing sop without an open TLP");
+  assert property (@(posedge clk) disable iff (!rst_n) fail5 |-> !cur5.stored)
+  else $error("qps_ingress: failed TLP still stored");
+  assert property (@(posedge clk) disable iff (!rst_n) !(held_valid && fail5 && tail_record))
+  else $error("qps_ingress: three records in one cycle");
 `endif
 
 endmodule

@@ -45,7 +45,8 @@ module qps_ingress_rx
     output beat_t             beat5,
     output info_t             info5,
     output logic [WIDTH-1:0]  data5,
-    output logic              nullify_ahead,
+    output logic              drop_ahead,
+    output logic              fail_next,
     output logic              busy
 );
 
@@ -130,7 +131,8 @@ module qps_ingress_rx
   logic [INDEX_W-1:0] s0_index;
 
   // A TLP already open keeps its beats after fc_valid falls, because its outcome depends on how
-  // it ends. Only a sop needs fc_valid.
+  // it ends. Only a sop needs fc_valid. A sop taken while a TLP is open also ends that TLP, and
+  // the sop beat carries that end down the stages, so the two need only one beat slot.
   always_comb begin
     accept = rx_valid && fc_valid;
     take = rx_valid && (fc_valid || in_tlp || discard);
@@ -143,6 +145,8 @@ module qps_ingress_rx
       s0.sop = 1'b1;
       s0.eop = rx_eop;
       s0.nullify = rx_eop && rx_nullify;
+      s0.fail_open = in_tlp;
+      s0.fail_cut = in_tlp && 32'(gap) == CFG.rx_gap_limit;
     end else if (in_tlp) begin
       if (!link_up) begin
         s0.valid = 1'b1;
@@ -303,7 +307,10 @@ module qps_ingress_rx
     hdr_left = hdr_alloc[sel_cls] - hdr_recv[sel_cls] - HDR_W'(1);
     data_left = data_alloc[sel_cls] - data_recv[sel_cls] - DATA_W'(sel_credits);
     over3 = hdr_left[HDR_W-1] || data_left[DATA_W-1];
-    count3 = s3.valid && s3.eop && !s3.nullify;
+
+    // Count a TLP failed by a sop while that sop is in stage 2, so that the credit check of the
+    // sop sees it. Stage 3 then holds a beat of the failed TLP or nothing.
+    count3 = (s3.valid && s3.eop && !s3.nullify) || (s2.valid && s2.sop && s2.fail_open);
   end
 
   beat_t s4;
@@ -370,24 +377,25 @@ module qps_ingress_rx
     if (s4.valid) s5_data <= s4_data;
   end
 
-  // Find a nullified eop already in the pipeline behind the sop in stage 5
+  // Find the end of the TLP whose sop is in stage 5 if it is already in the pipeline. A nullified
+  // eop or a sop that fails the TLP means it will be dropped.
   always_comb begin
     logic found;
     found = s5.eop;
-    nullify_ahead = s5.eop && s5.nullify;
-    if (!found && s4.valid && s4.eop) begin
+    drop_ahead = s5.eop && s5.nullify;
+    if (!found && s4.valid && (s4.eop || s4.fail_open)) begin
       found = 1'b1;
-      nullify_ahead = s4.nullify;
+      drop_ahead = s4.fail_open || s4.nullify;
     end
-    if (!found && s3.valid && s3.eop) begin
+    if (!found && s3.valid && (s3.eop || s3.fail_open)) begin
       found = 1'b1;
-      nullify_ahead = s3.nullify;
+      drop_ahead = s3.fail_open || s3.nullify;
     end
-    if (!found && s2.valid && s2.eop) begin
+    if (!found && s2.valid && (s2.eop || s2.fail_open)) begin
       found = 1'b1;
-      nullify_ahead = s2.nullify;
+      drop_ahead = s2.fail_open || s2.nullify;
     end
-    if (!found && s1.valid && s1.eop) nullify_ahead = s1.nullify;
+    if (!found && s1.valid && (s1.eop || s1.fail_open)) drop_ahead = s1.fail_open || s1.nullify;
   end
 
   // Stage 5 outputs
@@ -397,15 +405,19 @@ module qps_ingress_rx
   assign count_cls = sel_cls;
   assign count_data = sel_credits;
   assign busy = in_tlp || s1.valid || s2.valid || s3.valid || s4.valid || s5.valid;
+  assign fail_next = s4.valid && s4.sop && s4.fail_open;
 
 `ifndef SYNTHESIS
   // Framing from the DLL
-  assert property (@(posedge clk) disable iff (!rst_n) (accept && rx_sop) |-> !in_tlp)
-  else $error("qps_ingress_rx: sop inside a TLP");
   assert property (@(posedge clk) disable iff (!rst_n) (accept && !rx_sop) |-> (in_tlp || discard))
   else $error("qps_ingress_rx: beat outside a TLP");
   assert property (@(posedge clk) disable iff (!rst_n) rx_nullify |-> !rx_valid || rx_eop)
   else $error("qps_ingress_rx: nullify without eop");
+
+  // A sop that fails a TLP follows a beat of that TLP or nothing in every stage
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s1.valid && s1.fail_open) |-> s1.sop && !(s2.valid && s2.eop))
+  else $error("qps_ingress_rx: failing sop behind an eop");
 `endif
 
 endmodule
