@@ -33,6 +33,8 @@ package qps_tb_ingress_pkg;
     int trigger_beat = -1;
     int pause_beat = -1;
     int link_cut_beat = -1;
+    int fail_beat = -1;
+    int fail_gap;
     bit fc_drop;
     bit triggered;
 
@@ -41,6 +43,7 @@ package qps_tb_ingress_pkg;
     bit caught;
     bit cut;
     bit link_cut;
+    bit failed;
     bit end_nullified;
     bit sent_done;
     bit settled;
@@ -169,6 +172,7 @@ package qps_tb_ingress_pkg;
     int sent_reserved_route;
     int seen_ur;
     int seen_self_close;
+    int seen_fail_open;
 
     // Stimulus and expectations
     int unsigned rng;
@@ -544,6 +548,22 @@ package qps_tb_ingress_pkg;
       return null;
     endfunction
 
+    function int beats_of(tlp_c t);
+      return (t.bytes.size() + beat_bytes - 1) / beat_bytes;
+    endfunction
+
+    // A TLP of one beat, with a header error if asked for
+    function tlp_c one_beat_tlp(bit bad);
+      for (int tries = 0; tries < 20000; tries++) begin
+        tlp_c t;
+        t = make_tlp(int'(urange(0, 9)), bad);
+        if (beats_of(t) == 1 && (!bad || t.hdr_bad) && !t.nullify && !t.len_bad) return t;
+        tlps.delete(t.id);
+      end
+      $fatal(1, "[%s] no TLP of one beat", name);
+      return null;
+    endfunction
+
     // A memory write that stalls past the gap limit if it spans more than one beat
     function tlp_c stalled_write();
       tlp_c t;
@@ -607,6 +627,7 @@ package qps_tb_ingress_pkg;
       dropped = 1'b1;
       if (t.contained_sop) rec.reason = QPS_RSN_CONTAINED;
       else if (t.cut) rec.reason = QPS_RSN_TRUNCATED;
+      else if (t.failed) rec.reason = QPS_RSN_MALFORMED;
       else if (t.hdr_bad) rec.reason = QPS_RSN_MALFORMED;
       else if (t.overflow) rec.reason = QPS_RSN_OVERFLOW;
       else if (t.len_bad) rec.reason = QPS_RSN_MALFORMED;
@@ -614,9 +635,10 @@ package qps_tb_ingress_pkg;
       else dropped = 1'b0;
 
       // Tail state that the egress readers see. A TLP caught in flight may have its stored copy
-      // ended early, so any bad state is accepted for it.
+      // ended early, so any bad state is accepted for it. A TLP failed by a sop has its stored
+      // copy nullified.
       t.any_bad_tail = t.caught && !t.end_nullified;
-      if (t.end_nullified) t.tail = QPS_TAIL_NULLIFIED;
+      if (t.end_nullified || t.failed) t.tail = QPS_TAIL_NULLIFIED;
       else if (t.cut || (t.caught && !t.len_bad)) t.tail = QPS_TAIL_BAD;
       else if (t.len_bad) t.tail = QPS_TAIL_MALFORMED;
       else t.tail = QPS_TAIL_GOOD;
@@ -654,6 +676,12 @@ package qps_tb_ingress_pkg;
       if (link_down_left > 0) begin
         link_down_left--;
         if (link_down_left == 0) beat.link_back = 1'b1;
+      end
+
+      // Leave a directed TLP open at its fail beat, so that the next sop arrives inside it
+      if (sending && cur.fail_beat >= 0 && cur_beat == cur.fail_beat) begin
+        sending  = 1'b0;
+        idle_gap = cur.fail_gap;
       end
 
       if (!sending && send_q.size() > 0 && fc_valid && idle_gap == 0 && link_down_left == 0) begin
@@ -727,8 +755,14 @@ package qps_tb_ingress_pkg;
       end
       ended_last = null;
       if (beat.valid && beat.sop) begin
+        bit closed_before;
+        closed_before = closed_model;
+        if (model_in_tlp) fail_open_tlp(model_tlp);
         model_tlp = cur;
-        cur.contained_sop = contain_drop_next || closed_model;
+        cur.contained_sop = contain_drop_next || closed_before;
+
+        // The TLP whose sop triggers containment is open at the trigger
+        if (closed_model && !closed_before) cur.caught = 1'b1;
         model_in_tlp = !beat.eop;
         model_discard = 1'b0;
         model_gap = 0;
@@ -776,7 +810,7 @@ package qps_tb_ingress_pkg;
       bit malformed;
       if (port == 0 || !self_close || contain_drop_next || closed_model) return;
       if (t.contained_sop || t.end_nullified) return;
-      if (t.cut) malformed = 1'b1;
+      if (t.cut || t.failed) malformed = 1'b1;
       else malformed = t.hdr_bad || (!t.overflow && t.len_bad);
       if (malformed) closed_model = 1'b1;
     endfunction
@@ -789,6 +823,21 @@ package qps_tb_ingress_pkg;
         consumed_hdr[t.cls] += 1;
         consumed_data[t.cls] += t.credits;
       end
+    endfunction
+
+    // A sop inside an open TLP ends that TLP. The gap limit ends it instead if it fires in the
+    // same cycle. The TLP counts against credits even if it was to end nullified.
+    function void fail_open_tlp(tlp_c t);
+      if (model_gap == gap_limit) t.cut = 1'b1;
+      t.failed = 1'b1;
+      t.sent_done = 1'b1;
+      t.settled = 1'b1;
+      if (t.nullify) begin
+        consumed_hdr[t.cls] += 1;
+        consumed_data[t.cls] += t.credits;
+      end
+      seen_fail_open++;
+      close_after(t);
     endfunction
 
     // A link-down ends the TLP nullified, so it takes no credit

@@ -274,6 +274,7 @@ module qps_tb_ingress_unit
   end
 
 `include "qps_tb_ingress_nullify.svh"
+`include "qps_tb_ingress_framing.svh"
 
   initial begin
     harness = new(NAME, PORT, NPORTS, WIDTH, GAP_LIMIT, CREDITS, seed, CFG.num_down);
@@ -392,6 +393,10 @@ module qps_tb_ingress_unit
     harness.force_forward = 1'b1;
     rules_at_trigger();
     harness.force_forward = 1'b0;
+
+    // A sop inside an open TLP
+    sop_inside_run();
+    check(harness.seen_fail_open > 0, "run reached a sop inside an open TLP");
 
     // Credit restart on fc_enable
     $display("[%s] fc_enable restart", NAME);
