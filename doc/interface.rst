@@ -1054,8 +1054,9 @@ Trigger                            Condition                                    
 Surprise link-down (SURPRISE_EN)   link_up falls and the link-down is a surprise                   First cycle link_up is low
 Poisoned posted write (POISON_EN)  Rule 6 of the receive checks drops a TLP (POISON_ARM set)       eop beat of the TLP
 Receiver overflow (OVERFLOW_EN)    A TLP is dropped as OVERFLOW                                    eop beat of the TLP
-Malformed TLP (MALFORMED_EN)       A TLP is dropped as MALFORMED or TRUNCATED                      eop beat, or the cycle the
-                                                                                                   gap limit fires
+Malformed TLP (MALFORMED_EN)       A TLP is dropped as MALFORMED or TRUNCATED. The TLP started by  eop beat, the sop beat that
+                                   the sop beat that fails an open TLP is open at T.               fails the TLP, or the cycle
+                                                                                                   the gap limit fires
 Egress stall (STALL_EN)            The stall timer reaches QPS_STALL_TIMEOUT                       That cycle
 =================================  ==============================================================  ===========================
 

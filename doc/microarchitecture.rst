@@ -303,8 +303,8 @@ Ingress
 Each ingress is a five-stage pipeline. ``qps_ingress_rx`` holds stages 0 to
 4: stage 1 registers the receive beat, stage 2 decodes the header and issues
 ``route_req``, and stage 3 checks and counts credits. It hands the beat, the
-decoded header and a flag for a nullified eop already behind the sop to
-stage 5 in ``qps_ingress``, which meets the routing answer ``QPS_ROUTE_LAT``
+decoded header and a flag for a nullified eop or failing sop already behind
+the sop to stage 5 in ``qps_ingress``, which meets the routing answer ``QPS_ROUTE_LAT``
 cycles after the request. A beat reaches stage 5 exactly five cycles after it
 was on the receive port. In stage 5 the ingress takes a header store entry,
 enqueues the token through ``qps_ingress_track``, and hands the payload to
@@ -318,9 +318,9 @@ was on the receive port. The ingress asserts the 32-cycle upper bound of the
 specification (Stale TLPs) for every token, and it prints the largest delay
 seen at the end of each run.
 
-A TLP whose nullified eop is already in stages 1 to 5 when its sop reaches
-stage 5 takes no entry and no line, because it would hold an entry beyond the
-credits until its disposal. A nullified TLP of up to five beats without
+A TLP whose nullified eop, or a sop that fails it, is already in stages 1
+to 5 when its sop reaches stage 5 takes no entry and no line, because it
+would hold an entry beyond the credits until its disposal. A nullified TLP of up to five beats without
 gaps is therefore never stored.
 
 A longer nullified TLP holds its entry only until the store has read the
@@ -547,7 +547,8 @@ port is contained, where it sets only the error status.
      - Cut by the gap limit
      - TRUNCATED
    * - 4
-     - Fmt and Type, then credits, then length and the other header checks
+     - A sop that fails the open TLP, Fmt and Type, then credits, then length
+       and the other header checks
      - MALFORMED, OVERFLOW or MALFORMED
    * - 5
      - Caught in flight
@@ -558,6 +559,50 @@ port is contained, where it sets only the error status.
    * - 7
      - Routing drop, or forwarded, answered or consumed
      - As routing decides
+
+Sop inside an open TLP
+~~~~~~~~~~~~~~~~~~~~~~
+
+A sop taken while a TLP is open ends that TLP and starts a new one in the
+same beat. Stage 0 marks the sop beat with ``fail_open``, and also with
+``fail_cut`` when the gap limit fires in the same cycle. The failed TLP gets
+no beat of its own, so the stages that act on its end read the mark as the
+sop passes:
+
+* Stage 3 counts the failed TLP against credits while the sop is in stage 2.
+  The sop's own credit check in the next cycle then sees it. Stage 3 holds a
+  beat of the failed TLP or nothing in that cycle, so no other count meets
+  it.
+* While the sop is in stage 4, stage 5 holds a beat of the failed TLP or
+  nothing. The ingress ends a stored copy as for a caught TLP (nullified tail,
+  packer stopped) and returns the failed TLP's credits.
+* When the sop is in stage 5, the ingress writes the failed TLP's record:
+  CONTAINED if it was contained at sop, TRUNCATED if the gap limit fired in
+  the sop cycle, and MALFORMED otherwise. The record leaves stage 5 five
+  cycles after the sop, as a trigger record leaves five cycles after its eop,
+  so a malformed trigger takes effect in T + 6 with T the sop cycle.
+
+When that record is an enabled trigger, the new TLP is open at T. It is
+caught in flight at its sop, takes no entry, and ends as CONTAINED unless a
+check of rule 4 comes first. Its beats and routing request otherwise go
+through the stages as usual, and it is counted at its own eop.
+
+A new TLP of one beat can have its own record in the same cycle as the
+failed TLP. The ingress then holds one record for a cycle. The older record
+goes first unless only the newer one is an enabled trigger, so no trigger
+waits behind a record that is not one. One held record is enough, because
+every record ends a TLP, and over a run of cycles that each send a record at
+most one more TLP ends than starts (the one open when the run began). An
+assertion checks that no third record meets the two. The store's PORT_CLOSED
+records wait for a cycle in which no record is pending.
+
+If both records of that cycle are enabled triggers of different kinds (a
+failed TLP as MALFORMED and a one-beat TLP as OVERFLOW), the second reaches
+``qps_contain`` a cycle after the port is contained. It then sets only the
+error status, and TRIGGER shows MALFORMED alone.
+
+A sop that arrives while the ingress discards beats after a cut ends the
+discard and starts a TLP as usual, because no TLP is open.
 
 Only the stage valids, the TLP framing state, the credit counters and the
 queue pointers are reset. Beat data, header copies, the header RAM write data
