@@ -151,6 +151,46 @@
     harness.prompt_readers = 1'b0;
   endtask
 
+  // Hold every posted header credit but two, send a chain of writes each failed by the next
+  // one's sop, then use the last credits. A failed write that was stored keeps its entry after
+  // its credits are back, as a nullified one does, so the chain runs on the spare entries.
+  task automatic fail_chain_run(int count);
+    int held;
+    int overflow_before;
+    overflow_before = harness.seen_reason[QPS_RSN_OVERFLOW];
+    held = harness.hdr_credit(QPS_CLS_P) - 2;
+    harness.mps_code = 2;
+    snap[PORT].max_payload = 3'(harness.mps_code);
+    harness.force_forward = 1'b1;
+    harness.hold_readers = 1'b1;
+    nullify_peak = 0;
+    nullify_watch = 1'b1;
+
+    // Fill the credits
+    for (int i = 0; i < held; i++) harness.send_q.push_back(harness.small_posted());
+    wait_sent();
+
+    // Send the chain, the last write of it complete
+    for (int i = 0; i < count; i++) begin
+      tlp_c t;
+      t = harness.posted_of_beats(2, 9);
+      if (i < count - 1) t.fail_beat = int'(harness.urange(1, harness.beats_of(t) - 1));
+      harness.send_q.push_back(t);
+    end
+    harness.send_q.push_back(harness.small_posted());
+    wait_sent();
+    repeat (60) @(posedge clk);
+    nullify_watch = 1'b0;
+    $display("[%s] chain of %0d failed writes: %0d posted credits held, peak %0d posted entries of %0d, entries freed up to %0d cycles after their tail",
+             NAME, count - 1, held, nullify_peak,
+             harness.hdr_credit(QPS_CLS_P) + QPS_SPARE_ENTRIES, u_dut.null_free_peak);
+    check(harness.seen_reason[QPS_RSN_OVERFLOW] == overflow_before,
+          "chain of failed writes: no OVERFLOW record for a write within credits");
+    harness.hold_readers = 1'b0;
+    harness.force_forward = 1'b0;
+    drain("chain of failed writes");
+  endtask
+
   task automatic sop_inside_run();
     int failed_before;
     failed_before = harness.seen_fail_open;
@@ -159,6 +199,7 @@
     for (int round = 0; round < 3; round++) begin
       for (int p = 0; p < FAIL_PLACEMENTS; p++) sop_inside_case(p, round);
     end
+    fail_chain_run(16);
     $display("[%s] sop inside a TLP: %0d TLPs failed, %0d records timed, %0d stored copies ended, %0d cycles with two records",
              NAME, harness.seen_fail_open - failed_before, fail_timed, fail_detached,
              fail_two_records);
