@@ -235,12 +235,31 @@ and Device Status bits. The unit derives the events from its own inputs:
   Unsupported Request Detected in the same cycle as QPS_ERR_STS,
 * an error message it hands to the generator gives Signaled System Error,
 * ``answer_req`` (the ingresses' UR and CA answers) gives UNSUPPORTED or
-  ACCESS in the answering bridge, and Signaled Target Abort on the
-  requester's side of it,
+  ACCESS in the bridge of the ingress that issued it, and Signaled Target
+  Abort on the requester's side of the answering bridge named in ``bridge``,
 * ``system_error`` of ``qps_route``, which is valid with ``route_rsp`` for an
   ERR_NONFATAL or ERR_FATAL from a downstream device, gives Received System
   Error,
-* a POISONED record of an ingress gives Detected Parity Error.
+* a poisoned TLP of an ingress gives Detected Parity Error in the bridge of
+  that ingress.
+
+The error kind of an answer follows the port that received the request, not
+the completer. Routing names another bridge as completer for a poisoned
+Type 1 write to the internal bus and for a Type 1 request that bridge k
+answers because ARI Forwarding Enable is clear, and both errors still go to
+the upstream bridge. An access-control CA is always answered by the bridge of
+the receiving port.
+
+An ingress logs a poisoned TLP that it forwards or answers, or that rule 6
+drops, with a POISONED record. A poisoned TLP that access control or routing
+drops gets only its drop record, so the unit also takes an UNSUPPORTED,
+UNEXPECTED_CPL, ACCESS or ERROR_MSG record of an ingress whose header has EP
+and Fmt bit 1 set as poisoned. It sets POISONED through ``error_set`` and
+Detected Parity Error from that record, one cycle after it arrives and in
+the same cycle as a POISONED record would. The ingress writes none of these
+four reasons for a TLP dropped by an earlier rule, and a TLP that already has
+a POISONED record gets none of them, so no TLP is counted twice. PORT_CLOSED
+records never set POISONED.
 
 ``bridge_reset`` holds the bridges in their reset state from the upstream
 link-down until the upstream link is up again. The upstream link being down

@@ -92,6 +92,7 @@ module qps_contain
   logic          [              31:0]              port_value           [ NPORTS];
   logic          [        NPORTS-1:0][  KINDS-1:0] msg_new;
   logic          [        NPORTS-1:0][2*KINDS-1:0] severity;
+  logic          [        NPORTS-1:0]              poisoned_drop;
   logic          [        NPORTS-1:0][  KINDS-1:0] error_set;
   logic          [        NPORTS-1:0][  KINDS-1:0] error_set_q;
   logic          [        NPORTS-1:0][        3:0] error_detected;
@@ -158,18 +159,31 @@ module qps_contain
     end
   end
 
-  // Set UNSUPPORTED or ACCESS in the bridge that answered a request by a routing rule
+  // Error kinds set from outside the logs
   localparam int unsigned KIND_UNSUPPORTED = 2;
   localparam int unsigned KIND_ACCESS = 4;
+  localparam int unsigned KIND_POISONED = 5;
 
+  // Recognise a poisoned TLP that access control or routing dropped by its record. Only these
+  // reasons come from such a drop. A TLP dropped earlier never sets POISONED, and a forwarded or
+  // answered TLP already has a POISONED record of its own.
+  always_comb begin
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      poisoned_drop[p] = ingress_log[p].valid && ingress_log[p].reason inside {
+          QPS_RSN_UNSUPPORTED, QPS_RSN_UNEXPECTED_CPL, QPS_RSN_ACCESS, QPS_RSN_ERROR_MSG}
+          && qps_hdr_ep(ingress_log[p].hdr) && qps_hdr_has_data(ingress_log[p].hdr);
+    end
+  end
+
+  // Set error kinds of answers and poisoned drops in the bridge of the receiving port
   always_comb begin
     error_set = '0;
     for (int unsigned p = 0; p < NPORTS; p++) begin
-      if (answer_req[p].valid && 32'(answer_req[p].bridge) < NPORTS) begin
-        if (answer_req[p].status == QPS_CPL_UR)
-          error_set[answer_req[p].bridge][KIND_UNSUPPORTED] = 1'b1;
-        if (answer_req[p].status == QPS_CPL_CA) error_set[answer_req[p].bridge][KIND_ACCESS] = 1'b1;
-      end
+      if (answer_req[p].valid && answer_req[p].status == QPS_CPL_UR)
+        error_set[p][KIND_UNSUPPORTED] = 1'b1;
+      if (answer_req[p].valid && answer_req[p].status == QPS_CPL_CA)
+        error_set[p][KIND_ACCESS] = 1'b1;
+      error_set[p][KIND_POISONED] = poisoned_drop[p];
     end
   end
 
@@ -204,7 +218,7 @@ module qps_contain
 
     // Detected Parity Error for a poisoned TLP in the bridge of its port
     for (int unsigned p = 0; p < NPORTS; p++) begin
-      if (ingress_log[p].valid && ingress_log[p].reason == QPS_RSN_POISONED)
+      if ((ingress_log[p].valid && ingress_log[p].reason == QPS_RSN_POISONED) || poisoned_drop[p])
         status_set[p][(p == 0) ? QPS_EV_PARITY : QPS_EV_SEC_PARITY] = 1'b1;
     end
   end
@@ -406,6 +420,13 @@ module qps_contain
 
   assert property (@(posedge clk) disable iff (!rst_n) switch_reset |-> fc_enable == '0)
   else $error("qps_contain: credits enabled during a switch reset");
+
+  // Poisoned drops
+  for (genvar p = 0; p < NPORTS; p++) begin : g_poisoned_drop_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+        poisoned_drop[p] |-> 32'(ingress_log[p].port) == p && !ingress_log[p].closed_valid)
+    else $error("qps_contain: poisoned drop record of another port");
+  end
 
   // Egress answers
   for (genvar p = 0; p < NPORTS; p++) begin : g_egress_answer_checks

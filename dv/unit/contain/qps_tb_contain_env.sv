@@ -197,6 +197,9 @@ module qps_tb_contain_env
   logic         [NPORTS-1:0][7:0] held_error_set;
   logic         [NPORTS-1:0][QPS_STATUS_EVENTS-1:0] expected_status;
   int unsigned                    status_events;
+  int unsigned                    poisoned_drops;
+  int unsigned                    read_port;
+  logic         [       9:0]      read_dw;
   int unsigned                    egress_aborts  [2];
   bit                             prev_msg_valid;
   bit                             prev_msg_taken;
@@ -230,6 +233,13 @@ module qps_tb_contain_env
     return {hdr[32*i+:8], hdr[32*i+8+:8], hdr[32*i+16+:8], hdr[32*i+24+:8]};
   endfunction
 
+  // Drop record of a poisoned TLP (EP set and Fmt bit 1 set) at access control or routing
+  function automatic bit poisoned_drop(qps_log_rec_t rec);
+    bit poisoned = rec.hdr[22] && rec.hdr[6];
+    return rec.valid && poisoned && rec.reason inside {QPS_RSN_UNSUPPORTED, QPS_RSN_UNEXPECTED_CPL,
+                                                       QPS_RSN_ACCESS, QPS_RSN_ERROR_MSG};
+  endfunction
+
   function automatic int unsigned kind_of(qps_reason_e reason);
     case (reason)
       QPS_RSN_MALFORMED, QPS_RSN_TRUNCATED: return 0;
@@ -259,10 +269,16 @@ module qps_tb_contain_env
     return (old & ~bytes) | (data & bytes);
   endfunction
 
+  // A PORT_CLOSED record goes to the log of the closed egress port
+  function automatic int unsigned record_log_port(int unsigned producer, qps_log_rec_t rec);
+    if (producer >= NPORTS && rec.reason == QPS_RSN_PORT_CLOSED) return producer - NPORTS;
+    if (producer < NPORTS && rec.reason == QPS_RSN_PORT_CLOSED && rec.closed_valid)
+      return rec.closed_port;
+    return rec.port;
+  endfunction
+
   function automatic int unsigned log_port_of(int unsigned producer);
-    if (producer >= NPORTS && held_rec[producer].reason == QPS_RSN_PORT_CLOSED)
-      return producer - NPORTS;
-    return held_rec[producer].port;
+    return record_log_port(producer, held_rec[producer]);
   endfunction
 
   // Register value as the model holds it
@@ -358,7 +374,8 @@ module qps_tb_contain_env
   // Compare the outputs of this cycle with the model
   task automatic check_outputs();
     check(!rdata_known || ((reg_rdata ^ expected_rdata) & rdata_mask) == 0, $sformatf(
-          "register read %h, expected %h", reg_rdata, expected_rdata));
+          "register read %h, expected %h (bridge %0d, dword %h)", reg_rdata, expected_rdata,
+          read_port, read_dw));
     check(switch_reset == (switch_count != 0), "switch_reset");
     check(bridge_reset == (switch_count != 0 || upstream_hold), "bridge_reset");
     for (int unsigned p = 0; p < NPORTS; p++) begin
@@ -419,6 +436,8 @@ module qps_tb_contain_env
     rdata_mask = '1;
     expected_rdata = '0;
     if (reading && rport < NPORTS) expected_rdata = model_read(rport, reg_req_q.reg_dw, rdata_mask);
+    read_port = rport;
+    read_dw = reg_req_q.reg_dw;
 
     // Decode triggers from this cycle's records
     event_poison = '0;
@@ -426,8 +445,7 @@ module qps_tb_contain_env
     event_malformed = '0;
     for (int unsigned i = 0; i < RECORDS; i++) begin
       qps_log_rec_t rec = (i < NPORTS) ? ingress_log_q[i] : egress_log_q[i-NPORTS];
-      int unsigned  log_port = rec.port;
-      if (i >= NPORTS && rec.reason == QPS_RSN_PORT_CLOSED) log_port = i - NPORTS;
+      int unsigned  log_port = record_log_port(i, rec);
       if (rec.valid && log_port < NPORTS && log_port != 0) begin
         if (rec.reason == QPS_RSN_POISONED && rec.hdr[7:5] inside {3'b010, 3'b011} &&
             rec.hdr[4:0] == 5'b00000)
@@ -589,22 +607,28 @@ module qps_tb_contain_env
       held_port[i]  = log_port_of(i);
     end
 
-    // Error kinds and status events of the answers of this cycle
+    // Error kinds and status events of the answers of this cycle. The error of an answer belongs
+    // to the port that received the request, whichever bridge is named as completer.
     held_error_set = '0;
     expected_status = '0;
     for (int unsigned p = 0; p < NPORTS; p++) begin
       qps_gen_req_t answer = answer_req_q[p];
       int unsigned bridge = answer.bridge;
-      if (answer.valid && bridge < NPORTS) begin
-        if (answer.status == QPS_CPL_UR) held_error_set[bridge][2] = 1'b1;
-        if (answer.status == QPS_CPL_CA) begin
-          bit primary = (bridge == 0) ? (p == 0) : (bridge != p);
-          held_error_set[bridge][4] = 1'b1;
-          expected_status[bridge][primary ? QPS_EV_TARGET_ABORT : QPS_EV_SEC_TARGET_ABORT] = 1'b1;
-        end
+      if (answer.valid && answer.status == QPS_CPL_UR) held_error_set[p][2] = 1'b1;
+      if (answer.valid && answer.status == QPS_CPL_CA) held_error_set[p][4] = 1'b1;
+      if (answer.valid && answer.status == QPS_CPL_CA && bridge < NPORTS) begin
+        bit primary = (bridge == 0) ? (p == 0) : (bridge != p);
+        expected_status[bridge][primary ? QPS_EV_TARGET_ABORT : QPS_EV_SEC_TARGET_ABORT] = 1'b1;
       end
       if (p != 0 && system_error_rx_q[p]) expected_status[p][QPS_EV_SEC_SYSTEM_ERROR] = 1'b1;
-      if (ingress_log_q[p].valid && ingress_log_q[p].reason == QPS_RSN_POISONED)
+
+      // A poisoned TLP sets POISONED and Detected Parity Error also when rule 7 drops it
+      if (poisoned_drop(ingress_log_q[p])) begin
+        held_error_set[p][5] = 1'b1;
+        poisoned_drops++;
+      end
+      if ((ingress_log_q[p].valid && ingress_log_q[p].reason == QPS_RSN_POISONED) ||
+          poisoned_drop(ingress_log_q[p]))
         expected_status[p][(p == 0) ? QPS_EV_PARITY : QPS_EV_SEC_PARITY] = 1'b1;
     end
 
@@ -681,6 +705,12 @@ module qps_tb_contain_env
       else rec.reason = qps_reason_e'($urandom_range(2, 9));
       if (calm && rec.reason inside {QPS_RSN_MALFORMED, QPS_RSN_OVERFLOW, QPS_RSN_TRUNCATED})
         rec.reason = QPS_RSN_CONTAINED;
+
+      // An ingress writes a PORT_CLOSED record for a TLP that a closed egress abandoned
+      if (rec.reason == QPS_RSN_PORT_CLOSED) begin
+        rec.closed_valid = 1'b1;
+        rec.closed_port = QPS_PORT_W'((producer + $urandom_range(1, NPORTS - 1)) % NPORTS);
+      end
     end else begin
       if (pick < 60) begin
         rec.reason = QPS_RSN_PORT_CLOSED;
@@ -910,6 +940,219 @@ module qps_tb_contain_env
     check(port_open[port], $sformatf("port %0d closed again behind a stale backlog", port));
   endtask
 
+  // Check the outputs of this cycle and advance the model
+  task automatic model_cycle();
+    check_outputs();
+    check_messages();
+    for (int unsigned p = 0; p < NPORTS; p++) link_fell[p] = !link_up_q[p] && bridges[p].link_q;
+    step_model();
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      if (ingress_quiescent_q[p] && egress_drained_q[p] && !bridges[p].contained &&
+          bridges[p].gone_prev)
+        steady[p]++;
+      else steady[p] = 0;
+      if (link_fell[p]) steady[p] = 0;
+      if (switch_count != 0) steady[p] = 0;
+      prev_fc_enable[p] = fc_enable[p];
+    end
+  endtask
+
+  // One checked cycle with quiet inputs, links up wherever the port allows it and every
+  // reporting enable set. The caller can override any input after it.
+  task automatic quiet_cycle();
+    @(negedge clk);
+    cycle++;
+    model_cycle();
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      ingress_log[p] <= '0;
+      egress_log[p] <= '0;
+      answer_req[p] <= '0;
+      egress_answer[p] <= '0;
+      egress_answer_ready[p] <= 1'b1;
+      system_error_rx[p] <= 1'b0;
+      secondary_reset[p] <= 1'b0;
+      link_disable_req[p] <= 1'b0;
+      egress_stalled[p] <= 1'b0;
+      ingress_quiescent[p] <= 1'b1;
+      egress_drained[p] <= 1'b1;
+      link_up[p] <= fc_enable[p] && !link_disable[p] && !hot_reset[p];
+      fc_limit_valid[p] <= link_up_q[p];
+      report_enable[p] <= 5'h1F;
+    end
+    reg_req <= '0;
+    msg_req_ready <= 1'b1;
+  endtask
+
+  task automatic quiet_cycles(int unsigned count);
+    repeat (count) quiet_cycle();
+  endtask
+
+  task automatic register_access(int unsigned port, bit write, logic [9:0] reg_dw,
+                                 logic [31:0] data);
+    quiet_cycle();
+    reg_req <= '{valid: 1'b1, write: write, port: QPS_PORT_W'(port), reg_dw: reg_dw,
+                 byte_enable: 4'hF, data: data};
+  endtask
+
+  // Read the error status and log of every bridge, so the model checks them, compare the model
+  // with the kinds the case must set, then clear them
+  task automatic read_and_clear_errors(string name, logic [7:0] expected[NPORTS]);
+    quiet_cycles(4);
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      register_access(p, 1'b0, R_ERR_STS, '0);
+      register_access(p, 1'b0, R_LOG_CTL, '0);
+      for (int unsigned r = 0; r < QPS_REASONS; r++)
+        register_access(p, 1'b0, R_REASON0 + 10'(r), '0);
+    end
+    quiet_cycle();
+    for (int unsigned p = 0; p < NPORTS; p++)
+      check(bridges[p].status == expected[p], $sformatf(
+            "%s: model error status of bridge %0d is %h, the case sets %h", name, p,
+            bridges[p].status, expected[p]));
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      register_access(p, 1'b1, R_ERR_STS, 32'hFF);
+      register_access(p, 1'b1, R_LOG_CTL, 32'h200);
+    end
+    quiet_cycles(4);
+  endtask
+
+  // Header of a directed record with byte 0 and EP given
+  function automatic logic [QPS_HDR_BITS-1:0] header(logic [7:0] byte0, bit ep);
+    logic [QPS_HDR_BITS-1:0] hdr = '0;
+    hdr[7:0] = byte0;
+    hdr[15:8] = 8'h00;
+    hdr[22] = ep;
+    hdr[31:24] = 8'h01;
+    hdr[63:32] = 32'h0F00_1000;
+    hdr[95:64] = 32'h1000_0000;
+    return hdr;
+  endfunction
+
+  // The error of a UR or CA answer belongs to the bridge of the port that received the request,
+  // also when routing names another bridge as completer
+  task automatic answer_bridge_cases();
+    logic [7:0] expected[NPORTS];
+    $display("[%s] error kinds of UR and CA answers", NAME);
+
+    // Poisoned Type 1 write to bridge 1, received on port 0
+    quiet_cycle();
+    answer_req[0] <= '{valid: 1'b1, status: QPS_CPL_UR, bridge: QPS_PORT_W'(1), default: '0};
+    ingress_log[0] <= '{valid: 1'b1, port: '0, reason: QPS_RSN_POISONED, hdr: header(8'h45, 1'b1),
+                        default: '0};
+    expected = '{default: '0};
+    expected[0] = 8'h24;
+    read_and_clear_errors("poisoned Type 1 write to bridge 1", expected);
+
+    // Type 1 request to a device other than 0 behind bridge k without ARI
+    for (int unsigned k = 1; k < NPORTS; k++) begin
+      quiet_cycle();
+      answer_req[0] <= '{valid: 1'b1, status: QPS_CPL_UR, bridge: QPS_PORT_W'(k), default: '0};
+      expected = '{default: '0};
+      expected[0] = 8'h04;
+      read_and_clear_errors($sformatf("UR named after bridge %0d", k), expected);
+
+      // Access-control CA and a UR answered by bridge k for its own port
+      quiet_cycle();
+      answer_req[k] <= '{valid: 1'b1, status: QPS_CPL_CA, bridge: QPS_PORT_W'(k), default: '0};
+      quiet_cycle();
+      answer_req[k] <= '{valid: 1'b1, status: QPS_CPL_UR, bridge: QPS_PORT_W'(k), default: '0};
+      expected = '{default: '0};
+      expected[k] = 8'h14;
+      read_and_clear_errors($sformatf("CA and UR of bridge %0d", k), expected);
+    end
+  endtask
+
+  // Directed drop record and the error kinds it must set
+  typedef struct {
+    string       name;
+    qps_reason_e reason;
+    logic [7:0]  byte0;
+    logic [7:0]  kinds;
+  } drop_case_t;
+
+  // A poisoned TLP dropped by access control or routing sets POISONED and Detected Parity Error
+  // in the bridge of its port. Drops by earlier rules and closed-port discards do not, and
+  // neither does EP on a TLP without data.
+  task automatic poisoned_drop_cases();
+    drop_case_t cases[$];
+    logic [7:0] expected[NPORTS];
+    $display("[%s] poisoned TLPs dropped after the receive checks", NAME);
+
+    cases.push_back('{"4-dword memory write, unsupported", QPS_RSN_UNSUPPORTED, 8'h60, 8'h24});
+    cases.push_back('{"CplD to no port", QPS_RSN_UNEXPECTED_CPL, 8'h4A, 8'h28});
+    cases.push_back('{"ERR_NONFATAL MsgD without SERR#", QPS_RSN_ERROR_MSG, 8'h70, 8'h20});
+    cases.push_back('{"peer memory write", QPS_RSN_ACCESS, 8'h60, 8'h30});
+    cases.push_back('{"memory read, unsupported", QPS_RSN_UNSUPPORTED, 8'h20, 8'h04});
+    cases.push_back('{"Cpl to no port", QPS_RSN_UNEXPECTED_CPL, 8'h0A, 8'h08});
+    cases.push_back('{"ERR_NONFATAL Msg without SERR#", QPS_RSN_ERROR_MSG, 8'h30, 8'h00});
+    cases.push_back('{"malformed memory write", QPS_RSN_MALFORMED, 8'h60, 8'h01});
+    cases.push_back('{"overflowing memory write", QPS_RSN_OVERFLOW, 8'h60, 8'h02});
+    cases.push_back('{"truncated memory write", QPS_RSN_TRUNCATED, 8'h60, 8'h01});
+    cases.push_back('{"contained memory write", QPS_RSN_CONTAINED, 8'h60, 8'h00});
+    cases.push_back('{"armed poisoned write", QPS_RSN_POISONED, 8'h60, 8'h20});
+
+    // Keep the ports open through the malformed and overflow records
+    for (int unsigned k = 1; k < NPORTS; k++) register_access(k, 1'b1, R_CTN_CTL, 32'h200);
+    quiet_cycles(4);
+
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      foreach (cases[c]) begin
+        quiet_cycle();
+        ingress_log[p] <= '{valid: 1'b1, port: QPS_PORT_W'(p), reason: cases[c].reason,
+                            hdr: header(cases[c].byte0, 1'b1), default: '0};
+        expected = '{default: '0};
+        expected[p] = cases[c].kinds;
+        read_and_clear_errors($sformatf("%s on port %0d", cases[c].name, p), expected);
+      end
+
+      // Closed-port discards of a poisoned TLP received on port p
+      for (int unsigned j = 0; j < NPORTS; j++) begin
+        if (j == p) continue;
+        quiet_cycle();
+        egress_log[j] <= '{valid: 1'b1, port: QPS_PORT_W'(p), reason: QPS_RSN_PORT_CLOSED,
+                           hdr: header(8'h60, 1'b1), default: '0};
+        quiet_cycle();
+        ingress_log[p] <= '{valid: 1'b1, port: QPS_PORT_W'(p), reason: QPS_RSN_PORT_CLOSED,
+                            hdr: header(8'h60, 1'b1), closed_valid: 1'b1,
+                            closed_port: QPS_PORT_W'(j)};
+        expected = '{default: '0};
+        read_and_clear_errors($sformatf("closed-port discards toward port %0d of a TLP of port %0d",
+                                        j, p), expected);
+      end
+    end
+  endtask
+
+  // Directed cases on the model, after a reset
+  task automatic directed_cases();
+    int unsigned waited;
+    logic [7:0] expected[NPORTS];
+    $display("[%s] directed error cases", NAME);
+    rst_n <= 1'b0;
+    clear_inputs();
+    repeat (3) @(negedge clk);
+    reset_model();
+    prev_link0 = 1'b0;
+    rst_n <= 1'b1;
+    quiet_cycle();
+
+    // Bring every link up
+    waited = 0;
+    while (port_open != '1 && waited < 100) begin
+      quiet_cycle();
+      waited++;
+    end
+    check(port_open == '1, $sformatf("ports %b not open for the directed cases", port_open));
+    expected = '{default: '0};
+    read_and_clear_errors("links up after reset", expected);
+
+    answer_bridge_cases();
+    poisoned_drop_cases();
+    quiet_cycles(MSG_BOUND);
+    for (int unsigned p = 0; p < NPORTS; p++)
+      for (int unsigned k = 0; k < KINDS; k++)
+        check(!bridges[p].pending[k], $sformatf("message of port %0d kind %0d still owed", p, k));
+  endtask
+
   // Run the traffic
   initial run();
 
@@ -936,6 +1179,7 @@ module qps_tb_contain_env
     messages = 0;
     full_seen = 0;
     status_events = 0;
+    poisoned_drops = 0;
     egress_aborts = '{0, 0};
     prev_link0 = 1'b0;
     cycle = 0;
@@ -967,19 +1211,7 @@ module qps_tb_contain_env
         continue;
       end
 
-      check_outputs();
-      check_messages();
-      for (int unsigned p = 0; p < NPORTS; p++) link_fell[p] = !link_up_q[p] && bridges[p].link_q;
-      step_model();
-      for (int unsigned p = 0; p < NPORTS; p++) begin
-        if (ingress_quiescent_q[p] && egress_drained_q[p] && !bridges[p].contained &&
-            bridges[p].gone_prev)
-          steady[p]++;
-        else steady[p] = 0;
-        if (link_fell[p]) steady[p] = 0;
-        if (switch_count != 0) steady[p] = 0;
-        prev_fc_enable[p] = fc_enable[p];
-      end
+      model_cycle();
       drive_next(cycle >= CYCLES);
     end
 
@@ -1005,6 +1237,9 @@ module qps_tb_contain_env
              containments, releases, surprises, messages);
     $display("[%s] %0d surprise link-downs at a containment latch, %0d stalls after a link-down, %0d stalls of a contained port",
              NAME, surprises_at_close, stalls_after_fall, stalls_when_contained);
+    check(poisoned_drops > 0, "no poisoned drop in random traffic");
+    $display("[%s] %0d poisoned drops after the receive checks", NAME, poisoned_drops);
+    directed_cases();
     held_message_case();
     done = 1'b1;
   endtask
