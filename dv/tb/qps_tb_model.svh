@@ -703,6 +703,11 @@ class qps_model extends qps_commit_hook;
     return -1;
   endfunction
 
+  // EP counts only on a TLP with data, and a TLP without data is handled as if EP were clear
+  function bit poisoned(qps_tlp tlp);
+    return tlp.ep && tlp.has_data();
+  endfunction
+
   // Error kind of a bridge becomes set, with its Device Status bits and message
   function void set_error(int port, int kind, bit quiet = 1'b0);
     bit was_set = regs[port].get(REG_ERR_STS, kind, 1);
@@ -1470,7 +1475,7 @@ class qps_model extends qps_commit_hook;
     end
 
     // Poisoned TLPs
-    if (tlp.ep) begin
+    if (poisoned(tlp)) begin
       set_error(port, KIND_POISONED);
       if (port == 0) regs[0].set(REG_COMMAND, 31, 1, 1);
       else regs[port].set(REG_SECONDARY_STATUS, 31, 1, 1);
@@ -1548,7 +1553,8 @@ class qps_model extends qps_commit_hook;
     bit [15:0] completer = tlp.dest_id;
     item.source  = SOURCE_CONFIG;
     item.ordered = 1'b1;
-    if (tlp.has_data() && tlp.ep) begin
+    if (poisoned(tlp)) begin
+      set_error(port, KIND_UNSUPPORTED);
       answer(item, port, tlp, CPL_UR, completer);
       return;
     end
@@ -1671,12 +1677,12 @@ class qps_model extends qps_commit_hook;
         any = 1'b1;
       end
     end
-    if (tlp.ep) add_record(port, REASON_POISONED, port, tlp);
+    if (poisoned(tlp)) add_record(port, REASON_POISONED, port, tlp);
   endfunction
 
   function void finish(qps_expect item, qps_tlp tlp, int port);
     qps_cover::finished(item, tlp);
-    if (tlp.ep) add_record(port, REASON_POISONED, port, tlp);
+    if (poisoned(tlp)) add_record(port, REASON_POISONED, port, tlp);
     sb.expect_item(item);
   endfunction
 
