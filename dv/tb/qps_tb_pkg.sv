@@ -37,5 +37,6 @@ package qps_tb_pkg;
   `include "qps_tb_reopen_tests.svh"
   `include "qps_tb_route_tests.svh"
   `include "qps_tb_regs_tests.svh"
+  `include "qps_tb_kinds_tests.svh"
 
 endpackage
