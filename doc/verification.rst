@@ -381,6 +381,21 @@ read must be answered or forwarded. Each test prints its figures in
        stale TLPs while the new link trains, so few or none are left at the
        link-up, and the test cannot show a stale backlog meeting the stall
        timer after the reopen.
+   * - ``release_host_held``
+     - QPS_STALL_TIMEOUT is 1. In the first round, up_tx_ready of port 0 is
+       held low for 3,000 cycles from the release write on, while a stream of
+       at most 28 TLPs toward the contained drive waits for its answers. The
+       port may reopen before the completion of the release write leaves, and
+       after port 0 takes beats again it must reopen within the bound counted
+       from that completion, stay up, answer or drop every stale TLP and read 0
+       in QPS_CTN_STS with STALL clear in QPS_ERR_STS. The stream has at most
+       14 reads because a stale read keeps a non-posted credit of port 0 until
+       its answer has left, and a release write behind reads that hold all 16
+       would never be sent. In the second round, port 0 is held before four
+       posted writes of the drive and the malformed TLP that contains it.
+       dn_fc_valid must stay low for the 3,000 cycles in which those writes
+       cannot leave, and rise within the bound of the later of the last write
+       and the release completion.
    * - ``intx_lost_link``
      - The host advertises four posted header credits and holds their
        returns. The drive sends writes and then Assert_INTA, which waits
