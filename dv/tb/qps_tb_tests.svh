@@ -2,6 +2,7 @@
 typedef class qps_directed_registry;
 typedef class qps_reopen_registry;
 typedef class qps_kinds_registry;
+typedef class qps_release_registry;
 typedef class qps_test_error_messages;
 typedef class qps_test_nullify_spares;
 typedef class qps_test_drain_spares;
@@ -1389,6 +1390,7 @@ class qps_test_registry;
         test = qps_directed_registry::create(name);
         if (test == null) test = qps_reopen_registry::create(name);
         if (test == null) test = qps_kinds_registry::create(name);
+        if (test == null) test = qps_release_registry::create(name);
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase
