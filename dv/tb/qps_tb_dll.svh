@@ -27,11 +27,18 @@ class qps_rx_item;
   bit nullify;
   bit overflow;
 
+  // Leave the TLP open after cut_beats beats and start the next one cut_delay cycles after the
+  // last of them, or later while the test holds the cut
+  int cut_beats;
+  int cut_delay;
+  bit cut_hold;
+
   // Filled in when sent
   bit sent;
   bit aborted;
   bit over_credit;
   bit truncated;
+  bit cut;
   longint start_cycle;
   longint end_cycle;
   longint last_beat_cycle;
@@ -40,6 +47,7 @@ class qps_rx_item;
 
   function new(qps_tlp tlp);
     this.tlp = tlp;
+    cut_delay = 1;
   endfunction
 endclass
 
@@ -344,6 +352,13 @@ class qps_dll_rx;
     return 1'b1;
   endfunction
 
+  function bit head_ready();
+    qps_rx_item head;
+    if (pending.size() == 0) return 1'b0;
+    head = pending[0];
+    return head.overflow ? !fits(adv_h, adv_d, head.tlp) : fits(usable_h, usable_d, head.tlp);
+  endfunction
+
   // One clock edge of the driver
   function void step();
     report_finished();
@@ -353,11 +368,28 @@ class qps_dll_rx;
       return;
     end
 
+    // Leave a TLP open until the next sop cuts it. The cut TLP ends in the cycle of that sop.
+    if (current != null && current.cut_beats > 0 && beat_index >= current.cut_beats) begin
+      if (qps_report::cycle - current.last_beat_cycle > 64 && !current.truncated) begin
+        current.truncated = 1'b1;
+        current.truncate_cycle = current.last_beat_cycle + 65;
+      end
+      if (current.cut_hold || qps_report::cycle - current.last_beat_cycle < current.cut_delay ||
+          !head_ready()) begin
+        drive_idle();
+        return;
+      end
+      current.cut = 1'b1;
+      current.sent = 1'b1;
+      current.end_cycle = qps_report::cycle;
+      sent_count++;
+      notify_finished(current);
+      current = null;
+    end
+
     // Start the next TLP when credits allow, or when they do not for an overflow
     if (current == null && pending.size() > 0) begin
-      qps_rx_item head = pending[0];
-      bit go = head.overflow ? !fits(adv_h, adv_d, head.tlp) : fits(usable_h, usable_d, head.tlp);
-      if (go) begin
+      if (head_ready()) begin
         current = pending.pop_front();
         current.start_cycle = qps_report::cycle;
         beats = current.tlp.to_beats(link.width_bytes);
