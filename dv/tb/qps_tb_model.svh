@@ -1408,6 +1408,7 @@ class qps_model extends qps_commit_hook;
     int reason;
     qps_route_result result;
     qps_route_result found[$];
+    qps_outcome sop_at_trigger;
 
     // A TLP that meets the hot reset may be discarded, with or without its record
     if (rx.end_cycle >= upstream_down_cycle - 2 && rx.end_cycle <= upstream_down_cycle + 4) begin
@@ -1444,11 +1445,11 @@ class qps_model extends qps_commit_hook;
       return;
     end
 
-    // Malformed and overflow
-    reason = malformed_check(port, tlp, frame_dwords);
+    // Malformed and overflow, framing first
+    reason = rx.cut ? REASON_MALFORMED : malformed_check(port, tlp, frame_dwords);
     if (reason < 0 && rx.over_credit) reason = REASON_OVERFLOW;
     if (reason < 0) reason = malformed_after_credits(port, tlp, frame_dwords);
-    if (reason == REASON_MALFORMED)
+    if (reason == REASON_MALFORMED && !rx.cut)
       qps_cover::malformed(tlp, frame_dwords, max_payload(port),
                            malformed_check(port, tlp, frame_dwords) >= 0);
     if (reason == REASON_OVERFLOW) begin
@@ -1462,11 +1463,17 @@ class qps_model extends qps_commit_hook;
       return;
     end
 
-    // Contained in flight
+    // Contained in flight. A sop in the trigger cycle itself, the sop that cut the failing TLP,
+    // is neither after T nor plainly open at T, so it may also pass.
     if (port != 0 && trigger_cycle[port] >= 0 && rx.start_cycle <= trigger_cycle[port] &&
         rx.end_cycle >= trigger_cycle[port]) begin
-      finish_drop(item, port, REASON_CONTAINED, -1, tlp);
-      return;
+      if (rx.start_cycle < trigger_cycle[port]) begin
+        finish_drop(item, port, REASON_CONTAINED, -1, tlp);
+        return;
+      end
+      sop_at_trigger = drop_at(port, REASON_CONTAINED);
+      sop_at_trigger.earliest = trigger_cycle[port];
+      sop_at_trigger.latest = trigger_cycle[port] + 6 + RECORD_LATENCY;
     end
 
     // Poisoned TLPs
@@ -1516,6 +1523,7 @@ class qps_model extends qps_commit_hook;
         toward_port(item, port, result.port, result.out, tlp);
       end
     endcase
+    if (sop_at_trigger != null) item.add(sop_at_trigger);
     finish(item, tlp, port);
   endfunction
 
