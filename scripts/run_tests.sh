@@ -115,14 +115,15 @@ is_known() {
 
 # Accept a listed run only when it failed its checks and every failure it printed is the listed one:
 # exit status 1, a summary line with failures, every ERROR line carrying the listed text, and no
-# simulator error, assertion, watchdog or further fatal message. A time-out or crash is never listed.
+# simulator error, assertion, watchdog or further fatal message beside the test's own $fatal and the
+# $stop that follows it. A time-out or crash is never listed.
 listed_failure_only() {
   local name=$1 log=$2 rc=$3 text=${known_failure[$1]}
   [ -n "$text" ] && [ "$rc" = 1 ] || return 1
   grep -qE ': [0-9]+ passed, [1-9][0-9]* failed$' "$log" || return 1
   grep -q 'ERROR: ' "$log" || return 1
   grep 'ERROR: ' "$log" | grep -vqF -- "$text" && return 1
-  grep -q '%Error' "$log" && return 1
+  grep '%Error' "$log" | grep -vqE ': Verilog \$stop$' && return 1
   grep '%Fatal' "$log" | grep -vqE ' failed$' && return 1
   return 0
 }
