@@ -91,7 +91,9 @@ The pool is low from the cycle it holds fewer than 8 free lines until it holds
 returns at least 4 data credits to a class above its minimum, the port cuts
 that return by one step and gives the line back to the pool. A class that took
 the pool therefore gives lines back as its TLPs leave, until the pool holds 24
-free lines or the class is at its minimum. A class that stays idle keeps what
+free lines or the class is at its minimum, except that when k ports give a line
+back in the same cycle the pool can end with up to 23 + k free lines (at most
+28 in the storage build and 26 in the accelerator build). A class that stays idle keeps what
 it holds, because credits already advertised cannot be taken back. When fc_valid is low, a class with no credits in use
 gives all its pool lines back. Header credits never change. A reference model therefore cannot predict the
 exact CREDITS_ALLOCATED value. It checks that the credits outstanding at the

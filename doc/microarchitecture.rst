@@ -182,7 +182,8 @@ order. A request must come from a register, because the grant is decided in
 the cycle it is first presented.
 Frees arrive on any number of ports in one cycle. ``pool_req.grow`` asks for
 one line for the class and ``pool_gnt`` answers in the next cycle.
-``pool_req.shrink`` gives one line back and is never refused.
+``pool_req.shrink`` gives one line back and is never refused. ``pool_low``
+counts the shrinks on the requests of the current cycle as lines already back.
 
 Generator requests
 ~~~~~~~~~~~~~~~~~~
@@ -613,6 +614,15 @@ Reads of banks without a free line are never refused for writers.
 ``qps_buffer_pool`` counts the free pool lines and the lines grown by each port
 and class, answers grows in the next cycle in rotating order, and keeps the
 low flag with the marks of 8 and 24 lines.
+
+A credit manager decides a shrink with the low flag of its cycle, but the line
+reaches the pool count two edges later. To avoid giving one line past 24, the
+flag is the registered low state gated by a compare of the shrinks on the
+current requests with the room left below 24 lines, which is registered as
+well. The path from the request flops to the credit managers is then a count
+of the shrink bits and one small compare. Shrinks on the requests of one
+cycle are not ranked against each other, so ports that give back in the same
+cycle can take the pool past 24 by one line less than their number.
 
 Skid bound
 ~~~~~~~~~~

@@ -23,6 +23,7 @@ module qps_buffer_pool #(
   logic [COUNT_W-1:0] avail_q;
   logic [COUNT_W-1:0] avail_d;
   logic               low_q;
+  logic [COUNT_W-1:0] room_q;
   logic [  PORTS-1:0] grant_q;
   logic [ PORT_W-1:0] ptr_q;
   logic [  PORTS-1:0] late;
@@ -59,11 +60,13 @@ module qps_buffer_pool #(
     if (!rst_n) begin
       avail_q <= COUNT_W'(POOL_LINES);
       low_q   <= 1'b0;
+      room_q  <= '0;
       grant_q <= '0;
       ptr_q   <= '0;
     end else begin
       avail_q <= avail_d;
       low_q   <= (avail_d < COUNT_W'(LOW_LINES)) || (low_q && avail_d < COUNT_W'(HIGH_LINES));
+      room_q  <= (avail_d < COUNT_W'(HIGH_LINES)) ? COUNT_W'(HIGH_LINES) - avail_d : '0;
       grant_q <= take;
       ptr_q   <= (ptr_q == PORT_W'(PORTS - 1)) ? '0 : ptr_q + 1'b1;
     end
@@ -87,16 +90,23 @@ module qps_buffer_pool #(
   end
 
   assign grant = grant_q;
-  assign low   = low_q;
+
+  // Count shrinks in flight as given back
+  // A credit manager decides a shrink with the flag of its cycle, and the line
+  // reaches avail_q two edges later. The flag drops as soon as the shrinks on
+  // this cycle's requests fill the room below HIGH_LINES, to keep a port from
+  // giving one line past the mark.
+  assign low = low_q && COUNT_W'(give_count) < room_q;
 
 `ifndef SYNTHESIS
   initial
-    assert (LOW_LINES < HIGH_LINES && HIGH_LINES <= POOL_LINES)
+    assert (LOW_LINES + PORTS <= HIGH_LINES && HIGH_LINES <= POOL_LINES)
     else
       $error(
-          "qps_buffer_pool: low and high marks %0d and %0d do not fit a pool of %0d",
+          "qps_buffer_pool: low and high marks %0d and %0d do not fit %0d ports and a pool of %0d",
           LOW_LINES,
           HIGH_LINES,
+          PORTS,
           POOL_LINES
       );
 
@@ -104,6 +114,10 @@ module qps_buffer_pool #(
   else $error("qps_buffer_pool: %0d lines left and the pool is not low", avail_q);
   assert property (@(posedge clk) disable iff (!rst_n) avail_q >= COUNT_W'(HIGH_LINES) |-> !low)
   else $error("qps_buffer_pool: %0d lines left and the pool is still low", avail_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      low |-> 32'(avail_q) + 32'(give_count) < HIGH_LINES)
+  else $error("qps_buffer_pool: %0d lines left, %0d coming back and the pool is still low",
+              avail_q, give_count);
 
   logic [31:0] grown_total;
   always_comb begin

@@ -308,8 +308,17 @@ module qps_tb_buffer_env
     pool_model_low = (pool_avail < POOL_LOW_LINES) ||
         (pool_model_low && pool_avail < POOL_HIGH_LINES);
     if (pool_model_low && pool_avail >= POOL_LOW_LINES) pool_band_cycles++;
-    check(pool_low == pool_model_low, $sformatf(
-          "pool_low %0b with %0d lines left, expected %0b", pool_low, pool_avail, pool_model_low));
+
+    // Lines given back on this cycle's requests already count against the high mark
+    begin
+      int giving = 0;
+      bit expected_low;
+      for (int p = 0; p < NPORTS; p++) giving += int'(last_shrink[p]);
+      expected_low = pool_model_low && pool_avail + giving < POOL_HIGH_LINES;
+      check(pool_low == expected_low, $sformatf(
+            "pool_low %0b with %0d lines left and %0d coming back, expected %0b", pool_low,
+            pool_avail, giving, expected_low));
+    end
 
     // Allocated lines include frees not yet applied
     begin
