@@ -19,6 +19,7 @@ bind qps_ingress_credit qps_ingress_credit_props #(
     .return_data(return_data),
     .pool_req(pool_req),
     .pool_gnt(pool_gnt),
+    .pool_low(pool_low),
     .hdr_in_use(hdr_in_use),
     .size(size),
     .data_in_use(data_in_use),

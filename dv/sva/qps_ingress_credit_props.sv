@@ -31,6 +31,7 @@ module qps_ingress_credit_props
 
     input pool_req_t pool_req,
     input logic      pool_gnt,
+    input logic      pool_low,
 
     input logic [QPS_CLASSES-1:0][HDR_W-1:0] hdr_in_use,
 
@@ -55,6 +56,12 @@ module qps_ingress_credit_props
 
   logic asked;
   qps_class_e asked_cls;
+
+  // Classes due to give a line back, by the reference allowance and late returns
+  logic [QPS_CLASSES-1:0] due_class;
+  logic [QPS_CLASSES-1:0] due_class_q;
+  logic decided_valid;
+  logic decided_low;
 
   for (genvar c = 0; c < QPS_CLASSES; c++) begin : g_class
     localparam logic [HDR_W-1:0] HDR_INIT = HDR_W'(qps_hdr_credits(CREDITS, c));
@@ -98,6 +105,7 @@ module qps_ingress_credit_props
     assign hdr_window = partner_hdr - recv_hdr;
     assign data_window = partner_data - recv_data;
     assign overrun = counted && (hdr_window == '0 || 32'(count_data) > 32'(data_window));
+    assign due_class[c] = 32'(late_data) >= STEP && 32'(allowance) >= 32'(DATA_MIN) + STEP;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -210,6 +218,25 @@ module qps_ingress_credit_props
       asked_cls <= pool_req.cls;
     end
   end
+
+  // Keep the state behind the shrink on pool_req
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_class_q <= '0;
+      decided_valid <= 1'b0;
+      decided_low <= 1'b0;
+    end else begin
+      due_class_q <= due_class;
+      decided_valid <= fc_valid;
+      decided_low <= pool_low;
+    end
+  end
+
+  // While fc_valid is high, a port shrinks exactly when the pool is low and a class is due
+  `QPS_ASSERT(shrink_when_due, decided_valid,
+              pool_req.shrink == (decided_low && due_class_q != '0))
+  `QPS_ASSERT(shrink_due_class, decided_valid && pool_req.shrink,
+              (due_class_q & (QPS_CLASSES'(1) << pool_req.cls)) != '0)
 
   `QPS_ASSUME(count_known_class, count_valid, count_cls != 2'd3)
 
