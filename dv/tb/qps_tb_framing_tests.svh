@@ -204,6 +204,9 @@ class qps_test_sop_in_open_tlp extends qps_contain_test;
     read_expect(faulty, REG_ERR_STS, 32'h1, 32'h1, "MALFORMED error status");
     read_expect(faulty, REG_CTN_STS, 32'h1, 32'h0, "CONTAINED");
     check(env.dll[faulty].link_up, "drive: the port went down with MALFORMED_EN clear");
+
+    // Wait out the credit round trip of the register accesses before the idle check
+    settle(20000, 300);
     env.dll[faulty].rx.check_idle();
   endtask
 
@@ -225,6 +228,7 @@ class qps_test_sop_in_open_tlp extends qps_contain_test;
 
     expect_malformed(0, count_before, 1, "upstream");
     expect_cut_record(0, open_tlp, "upstream");
+    settle(20000, 300);
     env.dll[0].rx.check_idle();
   endtask
 
