@@ -456,6 +456,53 @@ at port 0 and with QPS_ERR_STS, Device Status and Signaled System Error read
 back after each round. The reference model predicts the same messages,
 records and registers independently and checks them as in every other test.
 
+``error_kind_bridge`` sets every reporting enable and then has the host send,
+for each downstream bridge k, a poisoned Type 1 write to Cache Line Size of
+bridge k and a Type 1 read of device 1 below bridge k with ARI Forwarding
+Enable clear. Each request must get a UR completion with the Completer ID of
+bridge k, and the write must leave the register unchanged. UNSUPPORTED, the
+Device Status bits, Signaled System Error, the ERR_NONFATAL message and the
+log must appear in the upstream bridge alone, which received the requests.
+The poisoned write also sets POISONED and Detected Parity Error there.
+
+``poisoned_drops`` first checks, on each downstream port, that EP counts
+only on a TLP with data: a malformed poisoned write sets no POISONED, and
+reads with EP set (one forwarded, one answered UR) are handled as if EP were
+clear. It then sends poisoned TLPs that routing or access control drops, as
+UNSUPPORTED from the host and from each drive, UNEXPECTED_CPL, ERROR_MSG and,
+in the storage build, ACCESS. Each must leave exactly its one drop record and
+set POISONED and Detected Parity Error (Status of the upstream bridge, or
+Secondary Status of bridge k) in the bridge of the receiving port, with
+ERR_NONFATAL for POISONED where it is enabled. A last round repeats some cases
+with POISONED masked.
+
+The containment unit testbench ends with directed cases after a reset: UR
+answers that name another bridge as completer, and poisoned drop records of
+every reason with and without data. Each is read back through QPS_ERR_STS,
+the log counters and the status events and compared with its model.
+
+Sop inside an open TLP
+----------------------
+
+``sop_in_open_tlp`` runs in both builds on seeds 1 and 2. The DLL model
+leaves a TLP open after a set number of beats and cuts it with the sop of
+the next TLP: at the second beat, in place of the eop, two cycles after the
+second beat, and three in a row, on a drive port (x4 or x8) and on the
+upstream port. Each cut TLP must get exactly one MALFORMED record with its
+header as received, every other TLP must be delivered, and a posted stream
+longer than the drive's header credits proves that the credits came back.
+In the cut-through cases the egress has started the cut TLP and must end it
+with a nullified eop. With MALFORMED_EN set the test checks containment
+counted from the cutting sop as T: TRIGGER, dn_link_disable by T + 16, the
+TLP of the cutting sop dropped as CONTAINED, answers to waiting reads within
+256 cycles, then the release and the reopen.
+
+The ingress unit testbench sends sops inside open TLPs in eleven placements
+on each of its ports, including a chain of writes failed by sops while the
+posted credits are nearly full. Its model expects one record per failed TLP
+six cycles after the failing sop, the credits back and the new TLP
+delivered.
+
 Nullified TLPs and spare entries
 --------------------------------
 
@@ -524,11 +571,9 @@ because the pool climbs from 7 free lines or fewer to 24. They must also stay
 at least 16 above the minimum, which are the 4 lines the class keeps once the
 pool holds 24 free lines.
 
-The storage run on seed 1 fails the last of these checks and is listed in
-``dv/known_failing.txt``. In that run, started alone with the build and
-arguments of ``make test``, the class grows to 340 data credits (21 pool lines,
-84 lines allocated for 21 held writes) and shrinks to 268 at idle, so it gives
-18 lines back and the pool ends with 25 free lines instead of 24.
+The storage run on seed 1 grows the class to 340 data credits (21 pool
+lines, 84 lines allocated for 21 held writes) and shrinks it to 272 at idle,
+so it gives 17 lines back and the pool ends with 24 free lines.
 
 Ordering cover points
 ---------------------

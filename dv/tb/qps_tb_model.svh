@@ -1413,7 +1413,6 @@ class qps_model extends qps_commit_hook;
     int reason;
     qps_route_result result;
     qps_route_result found[$];
-    qps_outcome sop_at_trigger;
 
     // A TLP that meets the hot reset may be discarded, with or without its record
     if (rx.end_cycle >= upstream_down_cycle - 2 && rx.end_cycle <= upstream_down_cycle + 4) begin
@@ -1468,17 +1467,11 @@ class qps_model extends qps_commit_hook;
       return;
     end
 
-    // Contained in flight. A sop in the trigger cycle itself, the sop that cut the failing TLP,
-    // is neither after T nor plainly open at T, so it may also pass.
+    // Contained in flight. The TLP that a cutting sop starts in the trigger cycle is open at T.
     if (port != 0 && trigger_cycle[port] >= 0 && rx.start_cycle <= trigger_cycle[port] &&
         rx.end_cycle >= trigger_cycle[port]) begin
-      if (rx.start_cycle < trigger_cycle[port]) begin
-        finish_drop(item, port, REASON_CONTAINED, -1, tlp);
-        return;
-      end
-      sop_at_trigger = drop_at(port, REASON_CONTAINED);
-      sop_at_trigger.earliest = trigger_cycle[port];
-      sop_at_trigger.latest = trigger_cycle[port] + 6 + RECORD_LATENCY;
+      finish_drop(item, port, REASON_CONTAINED, -1, tlp);
+      return;
     end
 
     // Poisoned TLPs
@@ -1528,7 +1521,6 @@ class qps_model extends qps_commit_hook;
         toward_port(item, port, result.port, result.out, tlp);
       end
     endcase
-    if (sop_at_trigger != null) item.add(sop_at_trigger);
     finish(item, tlp, port);
   endfunction
 
