@@ -35,6 +35,7 @@ package qps_tb_pkg;
   `include "qps_tb_error_tests.svh"
   `include "qps_tb_null_tests.svh"
   `include "qps_tb_reopen_tests.svh"
+  `include "qps_tb_pool_tests.svh"
   `include "qps_tb_route_tests.svh"
   `include "qps_tb_regs_tests.svh"
 

@@ -1,6 +1,7 @@
 // Traffic generation, tests and their registry
 typedef class qps_directed_registry;
 typedef class qps_reopen_registry;
+typedef class qps_pool_registry;
 typedef class qps_test_error_messages;
 typedef class qps_test_nullify_spares;
 typedef class qps_test_drain_spares;
@@ -1387,6 +1388,7 @@ class qps_test_registry;
       default: begin
         test = qps_directed_registry::create(name);
         if (test == null) test = qps_reopen_registry::create(name);
+        if (test == null) test = qps_pool_registry::create(name);
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase
