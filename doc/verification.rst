@@ -575,6 +575,30 @@ The storage run on seed 1 grows the class to 340 data credits (21 pool
 lines, 84 lines allocated for 21 held writes) and shrinks it to 272 at idle,
 so it gives 17 lines back and the pool ends with 24 free lines.
 
+Three tests check the give-back at idle against figures derived from the
+specification and the configuration: a pool of 28 lines in the storage build
+and 166 in the accelerator build, and a give-back that stops when the pool
+holds 24 free lines, so the upstream posted class keeps 16 data credits
+(storage) or 568 (accelerator) above its minimum of 256. No register shows
+the pool, so the tests work it out from fc_adv at every port.
+
+* ``pool_give_back`` (both builds, seeds 1 to 3). Every partner has a
+  400-cycle credit round trip. The drives advertise 2 posted headers and 64
+  posted data credits and hold their returns, so the host's 512-byte writes
+  grow the upstream posted class until the pool is low. The drives then
+  release their credits and the host sends a 64-byte write every 60 cycles.
+  At idle the pool must hold exactly 24 free lines.
+* ``pool_give_back_burst`` (storage, seeds 1 to 3). The same with 256-byte
+  writes, so the pool reaches 24 free lines during a burst of returns in
+  consecutive cycles.
+* ``pool_give_back_ports`` (both builds, seeds 1 to 3). The host and port 1
+  grow together behind held credits in both directions and then both drain.
+  Writes 480 cycles apart are then timed so that both ports return credits in
+  the same cycle. The test follows the pool's low state cycle by cycle from
+  the returns, checks that no line is given back while the pool is not low
+  and that no class grows while it is low, and prints how far past 24 free
+  lines the pool went, which the specification bounds at 23 + k for k ports.
+
 Ordering cover points
 ---------------------
 

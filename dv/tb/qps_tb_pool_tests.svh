@@ -266,6 +266,11 @@ virtual class qps_pool_test extends qps_directed_test;
         crossing_cycle = qps_report::cycle;
         overshoot = watched_free - POOL_HIGH;
         note($sformatf("pool reached %0d free lines at the ports' returns", watched_free));
+
+        // Check the bound for k ports giving back in the cycle that reaches the mark
+        check(watched_free <= POOL_HIGH - 1 + (cutters > 0 ? cutters : 1), $sformatf(
+              "pool reached %0d free lines with %0d ports giving back, above %0d + k",
+              watched_free, cutters, POOL_HIGH - 1));
       end else if (!low_before && watched_free < POOL_LOW) begin
         watch_low = 1'b1;
         note($sformatf("pool low again at %0d free lines", watched_free));
@@ -467,8 +472,8 @@ class qps_test_pool_give_back_ports extends qps_pool_test;
     $display("MEASURED %s: pool_free %0d at idle, %0d lines past %0d in the cycle it reached the mark, %0d classes grown at the stall",
              name, final_free, overshoot, POOL_HIGH, grown);
 
-    // Check the per-cycle rule at every port. Several give-backs in the cycle that reaches the
-    // high mark all count, so the check puts no bound on how far past the mark that cycle goes.
+    // Check the per-cycle rule at every port. The cycle that reaches the high mark is checked
+    // against its own bound in the watch.
     check(late_lines == 0, $sformatf("%0d lines given back while the pool was not low",
                                      late_lines));
     check(low_growth == 0, $sformatf("posted classes grew by %0d lines while the pool was low",

@@ -251,7 +251,7 @@ coverage files of those runs.
 |---|---|---|---|
 | Upstream egress throughput, four drives returning 512-byte completions to 4 KB reads, 20,000 cycles | at least 48 bytes per cycle | 54.0 bytes per cycle (storage build, test `throughput`) | `make test` |
 | The same with the shared pool held by the idle upstream posted class | at least 48 bytes per cycle | 54.0 bytes per cycle (test `throughput_pool_drained`) | `make test` |
-| Upstream posted data credits grown into the pool while the drives hold their credits | above the minimum of 256 | 340, with 84 lines allocated from a storage pool of 28 lines, shrinking to 268 at idle (test `throughput_pool_drained`, which fails its give-back check, see known issues) | `make test` |
+| Upstream posted data credits grown into the pool while the drives hold their credits | above the minimum of 256 | 340, with 84 lines allocated from a storage pool of 28 lines, shrinking to 272 at idle, where the pool holds 24 free lines again (test `throughput_pool_drained`) | `make test` |
 | Idle cut-through latency, worst port pair | at most 32 cycles | 30 cycles (storage, x4 to x8), 21 cycles (accelerator), test `latency` | `make test` |
 | Requests queued toward an egress whose path FIFOs are full at a containment, last one handed to the generator | within the 256 cycles of the containment bound, which also covers the completion leaving | 84 to 195 cycles after the close, with 102 to 390 TLPs queued (egress unit testbench, full close window, seeds 1 to 3, all egresses, clean-clone run of commit 9511aea) | `make test` |
 | Last completion owed after a stall trigger | at most 256 cycles | 43 to 45 cycles (test `stall_trigger`, both builds, clean-clone run of commit 9511aea) | `make test` |
@@ -294,8 +294,12 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Gate-level checks | check not run | `make gls` has not finished on either build. The storage netlist synthesis was still in technology mapping after 2.5 hours on a loaded machine, the accelerator build was not synthesized, and the smoke test on a whole netlist has not been tried. The reset testbench and the macro models were run only on small netlists. |
 | CI time | target missed | On eight cores a clean-clone `bash .ci/run` of commit 9511aea took 693 s for lint, elab and test against the aim of ten minutes, and 1,309 s for the whole run (within thirty minutes). The fast path is now compiled at `-O1`, after the earlier cuts of the unit testbench builds, and the builds of the two top-level testbenches with coverage still take 483 and 461 s of wall time. On two cores (`taskset -c 0,1`) a clean-clone run of an earlier tree (commit eb720f7) took 3,038 s for the whole run and 1,491 s for lint, elab and test. The revised tree was not timed on two cores. |
 | Reopen checks | weakness | The model checks the reopen bound only where the release write's completion leaves before the reopen, because it cannot see the cycle the write takes effect. Reopens before that completion are counted and not judged. `stall_stale_backlog` leaves no stale TLP queued toward the port at its link-up on the current RTL, because the single-beat stream drains before the link comes up, so the case of the design review row DR-25 is checked at the top level only as far as no STALL trigger follows the reopen. The egress unit testbench answers up to 17 stale requests per egress after a reopen. |
-| Shared-pool give-back | failing test | `throughput_pool_drained` (storage): when the drives return their credits, the upstream posted class gives 18 lines back to the shared pool where the interface specification (Credits and buffer) stops at 17, the point where the pool holds 24 free lines again. The class ends 12 data credits above its minimum instead of 16. The cause in the ingress credit manager has not been located. The throughput part of the test meets its target (54.0 bytes per cycle). |
-| Poisoned configuration write to a local bridge | weakness | It is answered UR through routing. Its completer ID carries the bus number that the addressed bridge captured, which differs from the bus of the request until that bridge has seen a Type 0 write since reset or after the internal bus number changed. It sets UNSUPPORTED in that bridge, and it is not ordered with the completions of local configuration accesses. Found by reasoning. `route_bridge_id` writes the bridge before the poisoned write and passes. |
+| Poisoned configuration write to a local bridge | weakness | It is answered UR through routing, so its completion is not ordered with the completions of local configuration accesses, which the specification (Configuration accesses) keeps in the order of their requests. Found by reasoning, not in a test. |
+| Sop that fails a TLP next to a one-beat trigger | weakness | When a sop fails an open TLP as MALFORMED and its own TLP is one beat long and dropped as OVERFLOW, and both triggers are enabled, the specification makes both take effect in T + 6 with both TRIGGER bits. The ingress holds the second record for a cycle, so the OVERFLOW trigger reaches the containment unit after the port is contained, and TRIGGER shows MALFORMED alone. Found by reasoning, not in a test. The path that sends a trigger record ahead of a held record is not exercised by the ingress unit testbench, which keeps the poisoned-write and overflow enables low. |
+| Eop dwords field | weakness | Framing check 1 of the specification also fails a TLP whose eop beat has a dwords field of 0 or above W/32. The receive stage does not check the field on its own. Such a TLP is dropped as MALFORMED only when the received dword count then differs from its header (check 4), and a TLP whose count still matches is taken. Found by reading the receive stage, not in a test. |
+| Beat outside a TLP | weakness | A receive beat without sop while no TLP is open is ignored by the ingress, and the specification says nothing of it. The assertion "beat outside a TLP" of the receive stage fires on it, although the data link layer contract does not forbid it. The DLL models never send such a beat. |
+| Poisoned TLPs that the switch consumes | weakness | A poisoned MsgD that the switch consumes without forwarding (a local message, or a broadcast when every downstream port is closed) gets no log record and sets neither POISONED nor Detected Parity Error. The specification sets POISONED for every poisoned TLP that reaches rule 6 and also consumes local messages without a record, and it does not say which rule wins. Found by reasoning, not in a test. |
+| Pool growth by several ports | weakness | Several classes can grow in the same cycle while the pool is just above its low mark, so the pool can fall below 8 free lines, and the specification gives no bound for that. A trial with four drives growing together, which is not in the suite, ended at 4 free lines. |
 | UR answers under load | weakness | In the generator unit testbench at saturated load, UR answers of requests that routing rejects waited up to 346 cycles (storage), because they queue in a per-port FIFO as deep as the port's NP entries. The specification bounds only the answers owed by a closed port, which took at most 44 cycles there. |
 | Round robin with three or more port sources | weakness | Found by reasoning, not in a test. A port whose deficit fell far below zero can miss refill decisions and wait about 16,384 divided by its quantum refill rounds. It needs a weight of 1 and TLPs over 496 bytes, and it cannot happen at the reset weight of 8. |
 | Shared buffer | weakness | The storage write skid (20,480 bits) is sized by the DR-16 testbench case (depth 4 overflowed, 8 passes), not by a proof. A reader's wait for a bank is not bounded by a proof either. A reader refused in one cycle ranks first in the next, but two such readers can still meet on one bank, and reads of eligible banks give way in the cycle after a writer waited. An x8 egress keeps its beats back to back through two waiting reads of one TLP and pauses at a third, as the accelerator `random` run on seed 2 did before a refused reader ranked first. The accelerator `random_events` run on seed 2 paused the same way while the allocator stepped its bank order by one bank a cycle, which kept a writer on one bank for up to three lines in a row. Egress 0 read another TLP from the same banks in step, so egress 1 lost lines 3, 4 and 6 of an eight-line write. The step is now three banks, and that run passes, but nothing bounds the number of waiting reads in one TLP. |
