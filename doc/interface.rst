@@ -1003,7 +1003,8 @@ vendor-specific capability of one bridge. An error of a TLP belongs to the
 bridge of the port that received it. SURPRISE_DOWN and STALL belong to the
 bridge of the port where they happen. A TLP dropped as CONTAINED,
 PORT_CLOSED or ERROR_MSG, and a UR or CA answer for a closed port, set no
-error kind.
+error kind of their own. A poisoned TLP among them still sets POISONED as
+Receive checks states.
 
 On every error the bridge sets its Device Status bit for the severity
 (Correctable, Non-Fatal or Fatal Error Detected) and, for UNSUPPORTED,
