@@ -1790,7 +1790,9 @@ short of the routed result.
 
 Every other unit configuration has not been laid out. The table gives the
 cells of those that were synthesized with ``syn/pnr.mk`` (the flow's
-``synth`` step, as ``make pnr`` runs it). They are six to a hundred times
+``synth`` step, as ``make pnr`` runs it). The buffer, the ingress units and
+the containment unit were synthesized on the RTL of this tree (commit
+7189878), the other units on earlier RTL. They are six to a hundred times
 the size of a routing unit, whose layout took 16 minutes. The buffer
 floorplan was run with the flow's ``floorplan`` step and the same
 configuration.
@@ -1803,7 +1805,7 @@ configuration.
      - Port bits
      - State
    * - ``storage:qps_buffer``
-     - 298,455 (32 macros fakeram7_64x256)
+     - 295,646 (32 macros fakeram7_64x256)
      - 5,394
      - Floorplan done (460.3 um square, 40% utilization); macro placement
        stopped after 19 minutes without a result
@@ -1812,8 +1814,8 @@ configuration.
      - 5,009
      - Not laid out
    * - ``storage:qps_contain``
-     - 68,139
-     - 2,003
+     - 70,948
+     - 2,263
      - Not laid out
    * - ``storage:qps_egress:1``
      - 47,691
@@ -1828,11 +1830,11 @@ configuration.
      - 1,646
      - Not laid out
    * - ``storage:qps_ingress:0``
-     - 62,746 (5 macros fakeregfile_128x64)
+     - 67,502 (5 macros fakeregfile_128x64)
      - 3,273
      - Not laid out
    * - ``storage:qps_ingress:1``
-     - 46,064 (5 macros fakeregfile_64x64)
+     - 50,153 (5 macros fakeregfile_64x64)
      - 3,017
      - Not laid out
 
