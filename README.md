@@ -289,7 +289,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Interrupts and configuration writes | weakness | The model accepts the messages of either value of the interrupt enables (Interrupt Disable, MSI Enable, the event enables and INT_EN) for a link change or containment while a write to them is in flight, each as optional, so it does not check that an Assert_INTx and Deassert_INTx pair is complete there, nor that the switch sent the messages of the old value. `intx_aggregate` changes the link of a port four times while a write to Slot Control or to Interrupt Disable of its bridge waits for its completion. A write to MSI Control or QPS_CTN_CTL, and a containment inside such a write, are not exercised. |
 | Progress check per port | weakness | Every top-level test fails when an open port with partner credits for a 512-byte TLP in every class, transmit ready and a TLP owed to it accepts no beat for 2,048 ready cycles. The longest wait seen was 55 cycles. The check covers the transmit side only. A port whose partner never gets receive credits back is caught only by the 100,000-cycle check of `random_events` and the idle credit check at the end of a test. |
 | `make formal` | partial | The order queue is proved with its FIFOs capped at 2 entries (a depth parameter of the proof harness), below the 3 entries that the spare entries give in both builds. Interactions between the non-posted and completion FIFOs of one path are bounded to depth 8 only. The egress scheduler is bounded to depth 8 for one port source and the generator, and the round robin between ports is proved only with infinite credits, weights of 0 or 1 and TLPs of 31 or 32 data credits, with at most 7 decisions passing over an eligible head. The ingress credit manager is proved by induction only with 3-bit and 5-bit counters and small credits, and its covers of a grow, a shrink and a wrap are run by hand, outside `make formal`. Banks of 16 and 64 rows and the 1,024-line counter are not proved. The order queue's pop checks run in the proof only, because the queue cannot tell a drain of a closed port from a send. The stale-token, round-robin, generator-read and reset-start checkers run in the egress, generator, containment and configuration unit testbenches. |
-| Timing after the revision | check not run | `make synth` met 575 MHz at the slow corner in both builds on the RTL before the revision of the reopen, spare-entry and INTx rules (commit 517b7a2). It has not been run on the revised RTL, in which the scheduler also weighs the stale bits of its heads and the nullified drain of the ingress store has a second line list and a rotating pick. |
+| Timing after the revision | check not run | `make synth` met 575 MHz at the slow corner in both builds on the RTL before the revision of the reopen, spare-entry and INTx rules (commit 517b7a2). It has not been run on the revised RTL, in which the scheduler also weighs the stale bits of its heads and the nullified drain of the ingress store has a second line list and a rotating pick, nor on the later receive, error-kind and pool changes. Among those, the low flag of the shared pool now counts the give-backs on the registered requests of its cycle, so a count and a compare lie on the path from those requests through the flag to the credit managers of every ingress. The unit layouts time that path only in pieces, and only the routing units have been laid out. |
 | Layout sign-off | check not complete | `make pnr` lays out units with the stock flow at both corners. Only the two routing units of the storage build have been laid out, and both meet sign-off (see Measured results). The buffer (295,646 cells with 32 macros), the x8 egress (90,762), the containment unit (70,948), the x8 ingress (67,502), the x4 ingress (50,153) and the x4 egress (47,691) are above 40,000 cells and have no reduced configuration. The buffer cannot be reduced through its parameters, because the line width and the bank count are package constants. The generator (22,727 cells) and the configuration unit (19,074) were not laid out, and no unit of the accelerator build was synthesized alone. |
 | Gate-level checks | check not run | `make gls` has not finished on either build. The storage netlist synthesis was still in technology mapping after 2.5 hours on a loaded machine, the accelerator build was not synthesized, and the smoke test on a whole netlist has not been tried. The reset testbench and the macro models were run only on small netlists. |
 | CI time | target missed | On eight cores a clean-clone `bash .ci/run` of commit 9511aea took 693 s for lint, elab and test against the aim of ten minutes, and 1,309 s for the whole run (within thirty minutes). The fast path is now compiled at `-O1`, after the earlier cuts of the unit testbench builds, and the builds of the two top-level testbenches with coverage still take 483 and 461 s of wall time. On two cores (`taskset -c 0,1`) a clean-clone run of an earlier tree (commit eb720f7) took 3,038 s for the whole run and 1,491 s for lint, elab and test. The revised tree was not timed on two cores. |
