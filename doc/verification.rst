@@ -791,10 +791,10 @@ Proofs
 A bounded proof finds no failure within that many cycles from reset and says
 nothing beyond them. The depths are set by the time limit.
 
-The last run of ``make formal`` passed in 174 s of wall time and 124 s of
-CPU time, at a load average of 11 to 20 on eight cores with two simulator
-builds running beside it. It proved 136 properties and bounded 45. The
-proofs took these times, in seconds of wall and CPU time:
+The last run of ``make formal`` (commit d7b33e6, clean clone, no other build
+on the machine) passed in 32 s of wall time and 64 s of CPU time. It proved
+138 properties and bounded 45. The proofs took these times, in seconds of
+wall and CPU time as SymbiYosys reports them (0 means under one second):
 
 .. list-table::
    :header-rows: 1
@@ -803,33 +803,31 @@ proofs took these times, in seconds of wall and CPU time:
      - Wall
      - CPU
    * - ``order_queue`` ``port_posted_request``
-     - 57
-     - 22
+     - 11
+     - 11
    * - ``order_queue`` ``port_posted_completion``
-     - 62
-     - 26
-   * - ``order_queue`` ``generator_path``
      - 13
-     - 4
-   * - ``order_queue`` ``port_path_bmc``
-     - 57
-     - 19
-   * - ``buffer_bank`` ``rows8``
+     - 13
+   * - ``order_queue`` ``generator_path``
      - 2
-     - 1
+     - 2
+   * - ``order_queue`` ``port_path_bmc``
+     - 8
+     - 8
+   * - ``buffer_bank`` ``rows8``
+     - 0
+     - 0
    * - ``ingress_credit`` ``narrow_prove``
-     - 9
-     - 3
+     - 1
+     - 2
    * - ``egress_sched`` ``upstream_bmc``
-     - 46
-     - 16
+     - 8
+     - 8
    * - ``egress_sched_rr`` ``bound_prove``
-     - 46
-     - 27
+     - 8
+     - 14
 
-Two proofs run at a time, so about 65 s of wall time can be expected on an
-idle machine. That figure is estimated from the CPU times and was not
-measured.
+Two proofs run at a time.
 
 Order queue
 ~~~~~~~~~~~

@@ -205,33 +205,34 @@ of one unit.
 ### CI time
 
 The last complete run of `bash .ci/run` was on a clean clone of commit
-9511aea, with an empty `HOME` and an empty compiler cache, on eight cores
-(`JOBS=8`, load average 4 to 10 from other builds on the machine). It ended
-with `204 passed, 1 failed`. The failure was the coverage phase, because the
-exclusions still named the RTL lines from before the revision. After they
-were moved (commit d672c9e), `make coverage` on the coverage files of that run
-passed. The commits after 9511aea change the coverage exclusions, documents
-and the text of one printed line. A second clean-clone run, of commit
-a2e429c on eight cores while two testbench builds ran beside it, ended with
-`205 passed, 0 failed` in 1,631 s (test phase 875 s). The round of
-`intx_aggregate` added after it was run on both builds alone.
+d7b33e6, with an empty `HOME` and an empty compiler cache, on eight cores
+(`JOBS=8`) with no other build on the machine. It ended with
+`231 passed, 0 failed`. The commits after d7b33e6 change documents only.
 
 | Phase | Make target | Wall time | CPU time |
 |---|---|---|---|
-| Lint | `make lint` | 39 s | 67 s |
-| Elaboration | `make elab` | 44 s | 89 s |
-| Formal | `make formal` | 70 s | 144 s |
-| Tests | `make test` | 610 s | 4,165 s |
-| Coverage report | `make coverage` | 16 s | 16 s |
-| Planted faults | `make mutants` | 530 s | 4,014 s |
-| Whole run | `bash .ci/run` | 1,309 s | 8,495 s |
+| Lint | `make lint` | 19 s | 34 s |
+| Elaboration | `make elab` | 21 s | 43 s |
+| Formal | `make formal` | 32 s | 64 s |
+| Tests | `make test` | 300 s | 2,353 s |
+| Coverage report | `make coverage` | 10 s | 9 s |
+| Planted faults | `make mutants` | 448 s | 3,540 s |
+| Whole run | `bash .ci/run` | 830 s | 6,043 s |
 
-The build folder, compiler cache included, peaked at 4,203 MB. The whole run
-meets the half-hour aim on eight cores, and lint, elab and test took 693 s
-against the aim of ten minutes (see known issues). The longest steps of the
-test phase are the builds of `tb_storage` (759 CPU seconds, 483 s of wall
-time) and `tb_accel` (593 CPU seconds, 461 s) with coverage, and the cocotb
-enumeration test of the storage build (366 s of wall time).
+The build folder, compiler cache included, peaked at 5,059 MB. On eight
+cores the whole run meets the half-hour aim, and lint, elab and test took
+340 s against the aim of ten minutes. The longest steps of the test phase are
+the builds of `tb_storage` (341 CPU seconds, 223 s of wall time) and
+`tb_accel` (262 CPU seconds, 199 s) with coverage, the build of the
+containment unit testbench (280 CPU seconds, 213 s) and the cocotb
+enumeration test of the storage build (133 s of wall time).
+
+On two cores (`taskset -c 0,1`, `JOBS=2`) a clean-clone run of the same
+commit also ended with `231 passed, 0 failed`, in 3,027 s for the whole run
+(6,001 s CPU) and 1,205 s for lint, elab and test (lint 22 s, elab 23 s, test
+1,160 s), with formal 31 s, coverage 10 s and planted faults 1,780 s. That is
+within thirty minutes only on eight cores, and lint, elab and test miss the
+ten-minute aim on two cores (see known issues).
 
 The unit testbench builds that set the length of earlier runs were cut
 without dropping a check. The egress unit testbench now runs its models in one
@@ -253,22 +254,22 @@ coverage files of those runs.
 | The same with the shared pool held by the idle upstream posted class | at least 48 bytes per cycle | 54.0 bytes per cycle (test `throughput_pool_drained`) | `make test` |
 | Upstream posted data credits grown into the pool while the drives hold their credits | above the minimum of 256 | 340, with 84 lines allocated from a storage pool of 28 lines, shrinking to 272 at idle, where the pool holds 24 free lines again (test `throughput_pool_drained`) | `make test` |
 | Idle cut-through latency, worst port pair | at most 32 cycles | 30 cycles (storage, x4 to x8), 21 cycles (accelerator), test `latency` | `make test` |
-| Requests queued toward an egress whose path FIFOs are full at a containment, last one handed to the generator | within the 256 cycles of the containment bound, which also covers the completion leaving | 84 to 195 cycles after the close, with 102 to 390 TLPs queued (egress unit testbench, full close window, seeds 1 to 3, all egresses, clean-clone run of commit 9511aea) | `make test` |
-| Last completion owed after a stall trigger | at most 256 cycles | 43 to 45 cycles (test `stall_trigger`, both builds, clean-clone run of commit 9511aea) | `make test` |
-| Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 9 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds, clean-clone run of commit 9511aea) | `make test` |
-| Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 59 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds, clean-clone run of commit 9511aea) | `make test` |
-| Reopen after a containment or link-down, from the latest event that the specification (Containment) lists | at most 32 cycles (specification) | 3 to 23 cycles over the reopens the model judged, worst in `release_holding` (storage); reopens before the release write's completion left are not judged (tests `stale_stream`, `reopen_thrice`, `release_holding`, both builds, clean-clone run of commit 9511aea) | `make test` |
+| Requests queued toward an egress whose path FIFOs are full at a containment, last one handed to the generator | within the 256 cycles of the containment bound, which also covers the completion leaving | 84 to 195 cycles after the close, with 102 to 390 TLPs queued (egress unit testbench, full close window, seeds 1 to 3, all egresses, clean-clone run of commit d7b33e6) | `make test` |
+| Last completion owed after a stall trigger | at most 256 cycles | 43 to 45 cycles (test `stall_trigger`, both builds, clean-clone run of commit d7b33e6) | `make test` |
+| Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 9 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds, clean-clone run of commit d7b33e6) | `make test` |
+| Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 59 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds, clean-clone run of commit d7b33e6) | `make test` |
+| Reopen after a containment or link-down, from the latest event that the specification (Containment) lists | at most 32 cycles (specification) | 1 to 23 cycles over the reopens the model judged in 14 runs, worst in `release_holding` (storage); reopens before the release write's completion left are not judged (clean-clone run of commit d7b33e6) | `make test` |
 | Free latency of a nullified header-store entry, eop to free | at most 18 cycles (microarchitecture document, Spare entries), asserted in every run | worst 15 cycles (`drain_spares`, accelerator build), 13 in `nullify_spares` | `make test` |
-| Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 proved equivalent by SymbiYosys (M07, M25), 1 waived (M19), 0 survivors, in the clean-clone run of commit 9511aea | `make mutants` |
-| Formal checks at small sizes | every property proved or bounded as documented | 136 properties proved (order queue with FIFOs of 2 and stale stamps, buffer bank of 8 rows, ingress credit manager with narrow counters by induction, egress round robin between two port sources and the generator by induction of depth 16), 45 bounded to depth 8 (order queue with all three classes, egress scheduler), 70 s wall and 144 s CPU in the clean-clone run of commit 9511aea | `make formal` |
+| Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 proved equivalent by SymbiYosys (M07, M25), 1 waived (M19), 0 survivors, in the clean-clone run of commit d7b33e6 | `make mutants` |
+| Formal checks at small sizes | every property proved or bounded as documented | 138 properties proved (order queue with FIFOs of 2 and stale stamps, buffer bank of 8 rows, ingress credit manager with narrow counters by induction, egress round robin between two port sources and the generator by induction of depth 16), 45 bounded to depth 8 (order queue with all three classes, egress scheduler), 32 s wall and 64 s CPU in the clean-clone run of commit d7b33e6 | `make formal` |
 | Unit layouts at 575 MHz, WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed | storage upstream routing unit: 3,232 cells, setup 473.1 ps (WC) and 867.2 ps (BC), hold 22.8 and 27.4 ps; storage x4 routing unit: 3,071 cells, setup 501.7 and 862.1 ps, hold 23.2 and 30.0 ps; 0 DRC violations and 0 unrouted nets in both, laid out on commit 9d568e4, whose routing unit and package are those of this tree. No other unit laid out (see known issues) | `make pnr` |
 | Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 176.3 ps, accelerator build 310.7 ps, 0 endpoints failing in either, on the RTL of commit 517b7a2, before the revision of the reopen, spare-entry and INTx rules (not run since, see known issues) | `make synth` |
 | Slack of the loops named by the design review | at least 0 | scheduler 401.8 ps, bank allocation 328.6 ps, free bitmap 287.5 ps (storage); 408.1, 364.4 and 337.2 ps (accelerator), RTL of commit 517b7a2 | `make synth` |
 | Cells and macros after synthesis | none given | storage 850,549 cells, 166,164 um2, 60 macros; accelerator 588,221 cells, 129,533 um2, 50 macros, RTL of commit 517b7a2 | `make synth` |
 | Flip-flop bits outside the macros | none given | storage 120,713, accelerator 81,338, RTL of commit 517b7a2 | `make synth` |
 | Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains, RTL of commit 517b7a2 | `make synth` |
-| Line and branch coverage of the top-level tests of both builds, every unit, with the exclusions of `dv/coverage_exclusions.txt` | 90 percent of lines and of branches in every unit, and the test plan's cover points | 99.7 percent of lines (3,116 of 3,124), 96.6 percent of branches (4,210 of 4,356), every unit at 93.0 percent or more of branches and 98.7 percent or more of lines, 65 of 65 cover points hit, from the top-level runs of the clean-clone run of commit 9511aea (the report was taken again from those runs after the exclusions were moved to the revised RTL lines) | `make test`, `make coverage` |
-| `bash .ci/run`, clean clone, empty compiler cache, commit 9511aea | 30 minutes for the whole run, 10 for lint, test and elab | eight cores: 1,309 s for the whole run, 693 s for lint, elab and test | `bash .ci/run` |
+| Line and branch coverage of the top-level tests of both builds, every unit, with the exclusions of `dv/coverage_exclusions.txt` | 90 percent of lines and of branches in every unit, and the test plan's cover points | 99.7 percent of lines (3,150 of 3,159), 96.7 percent of branches (4,273 of 4,418), every unit at 95.3 percent or more of branches and 98.7 percent or more of lines, 65 of 65 cover points hit, from the top-level runs of the clean-clone run of commit d7b33e6 | `make test`, `make coverage` |
+| `bash .ci/run`, clean clone, empty compiler cache, commit d7b33e6 | 30 minutes for the whole run, 10 for lint, test and elab | eight cores: 830 s for the whole run, 340 s for lint, elab and test; two cores: 3,027 s for the whole run, 1,205 s for lint, elab and test | `bash .ci/run` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
 | Murphi live-context model | under 5 minutes | 1,018,846 states in 131 s | `make model` |
 
@@ -292,11 +293,11 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Timing after the revision | check not run | `make synth` met 575 MHz at the slow corner in both builds on the RTL before the revision of the reopen, spare-entry and INTx rules (commit 517b7a2). It has not been run on the revised RTL, in which the scheduler also weighs the stale bits of its heads and the nullified drain of the ingress store has a second line list and a rotating pick, nor on the later receive, error-kind and pool changes. Among those, the low flag of the shared pool now counts the give-backs on the registered requests of its cycle, so a count and a compare lie on the path from those requests through the flag to the credit managers of every ingress. The unit layouts time that path only in pieces, and only the routing units have been laid out. |
 | Layout sign-off | check not complete | `make pnr` lays out units with the stock flow at both corners. Only the two routing units of the storage build have been laid out, and both meet sign-off (see Measured results). The buffer (295,646 cells with 32 macros), the x8 egress (90,762), the containment unit (70,948), the x8 ingress (67,502), the x4 ingress (50,153) and the x4 egress (47,691) are above 40,000 cells and have no reduced configuration. The buffer cannot be reduced through its parameters, because the line width and the bank count are package constants. The generator (22,727 cells) and the configuration unit (19,074) were not laid out, and no unit of the accelerator build was synthesized alone. |
 | Gate-level checks | check not run | `make gls` has not finished on either build. The storage netlist synthesis was still in technology mapping after 2.5 hours on a loaded machine, the accelerator build was not synthesized, and the smoke test on a whole netlist has not been tried. The reset testbench and the macro models were run only on small netlists. |
-| CI time | target missed | On eight cores a clean-clone `bash .ci/run` of commit 9511aea took 693 s for lint, elab and test against the aim of ten minutes, and 1,309 s for the whole run (within thirty minutes). The fast path is now compiled at `-O1`, after the earlier cuts of the unit testbench builds, and the builds of the two top-level testbenches with coverage still take 483 and 461 s of wall time. On two cores (`taskset -c 0,1`) a clean-clone run of an earlier tree (commit eb720f7) took 3,038 s for the whole run and 1,491 s for lint, elab and test. The revised tree was not timed on two cores. |
+| CI time | target missed on two cores | A clean-clone `bash .ci/run` of commit d7b33e6 took 830 s for the whole run and 340 s for lint, elab and test on eight cores, which meets both aims. On two cores it took 3,027 s for the whole run against the aim of thirty minutes and 1,205 s for lint, elab and test against the aim of ten. In the test phase (1,160 s) the ten testbench builds took 1,192 CPU seconds, 581 of them for the two top-level testbenches with coverage and 258 for the containment unit testbench, and the two cocotb builds and runs 334. The planted-fault phase (1,780 s) is its 30 builds and runs. |
 | Reopen checks | weakness | The model checks the reopen bound only where the release write's completion leaves before the reopen, because it cannot see the cycle the write takes effect. Reopens before that completion are counted and not judged. `stall_stale_backlog` leaves no stale TLP queued toward the port at its link-up on the current RTL, because the single-beat stream drains before the link comes up, so the case of the design review row DR-25 is checked at the top level only as far as no STALL trigger follows the reopen. The egress unit testbench answers up to 17 stale requests per egress after a reopen. |
 | Poisoned configuration write to a local bridge | weakness | It is answered UR through routing, so its completion is not ordered with the completions of local configuration accesses, which the specification (Configuration accesses) keeps in the order of their requests. Found by reasoning, not in a test. |
 | Sop that fails a TLP next to a one-beat trigger | weakness | When a sop fails an open TLP as MALFORMED and its own TLP is one beat long and dropped as OVERFLOW, and both triggers are enabled, the specification makes both take effect in T + 6 with both TRIGGER bits. The ingress holds the second record for a cycle, so the OVERFLOW trigger reaches the containment unit after the port is contained, and TRIGGER shows MALFORMED alone. Found by reasoning, not in a test. The path that sends a trigger record ahead of a held record is not exercised by the ingress unit testbench, which keeps the poisoned-write and overflow enables low. |
-| Eop dwords field | weakness | Framing check 1 of the specification also fails a TLP whose eop beat has a dwords field of 0 or above W/32. The receive stage does not check the field on its own. Such a TLP is dropped as MALFORMED only when the received dword count then differs from its header (check 4), and a TLP whose count still matches is taken. Found by reading the receive stage, not in a test. |
+| Eop dwords field | weakness | Framing check 1 of the specification also fails a TLP whose eop beat has a dwords field of 0 or above W/32. The receive stage does not check the field on its own. Such a TLP is dropped as MALFORMED only when the received dword count then differs from its header (check 4), and a TLP whose count still matches is taken. For a field above W/32, what the switch then forwards for the dwords that the beat does not carry has not been checked. Found by reading the receive stage, not in a test, and the DLL models never send such a beat. |
 | Beat outside a TLP | weakness | A receive beat without sop while no TLP is open is ignored by the ingress, and the specification says nothing of it. The assertion "beat outside a TLP" of the receive stage fires on it, although the data link layer contract does not forbid it. The DLL models never send such a beat. |
 | Poisoned TLPs that the switch consumes | weakness | A poisoned MsgD that the switch consumes without forwarding (a local message, or a broadcast when every downstream port is closed) gets no log record and sets neither POISONED nor Detected Parity Error. The specification sets POISONED for every poisoned TLP that reaches rule 6 and also consumes local messages without a record, and it does not say which rule wins. Found by reasoning, not in a test. |
 | Pool growth by several ports | weakness | Several classes can grow in the same cycle while the pool is just above its low mark, so the pool can fall below 8 free lines, and the specification gives no bound for that. A trial with four drives growing together, which is not in the suite, ended at 4 free lines. |
