@@ -100,17 +100,13 @@ echo "tests: pool finished"
 
 # Known failing tests stay in the suite and are reported, but do not fail the run. Each line gives
 # the run, the text of its listed failure in double quotes, and the cause.
-known_list=()
 declare -A known_failure
 while read -r item rest; do
-  known_list+=("$item")
   known_failure[$item]=$(sed -nE 's/^"([^"]+)".*/\1/p' <<<"$rest")
   [ -n "${known_failure[$item]}" ] || echo "tests: dv/known_failing.txt gives no quoted failure for $item"
 done < <(grep -v '^#' dv/known_failing.txt 2>/dev/null | awk 'NF')
 is_known() {
-  local item
-  for item in "${known_list[@]}"; do [ "$item" = "$1" ] && return 0; done
-  return 1
+  [[ -v known_failure["$1"] ]]
 }
 
 # Accept a listed run only when it failed its checks and every failure it printed is the listed one:
@@ -185,7 +181,7 @@ for run in "${runs[@]}" "cocotb_storage" "cocotb_accel"; do
 done
 
 # Report listed names that no run has
-for item in "${known_list[@]}"; do
+for item in "${!known_failure[@]}"; do
   if ! printf '%s\n' "${ran[@]}" | grep -qx "$item"; then
     failed=$((failed + 1))
     echo "LISTED-BUT-NOT-RUN $item"

@@ -815,9 +815,8 @@ package qps_tb_ingress_pkg;
       if (malformed) closed_model = 1'b1;
     endfunction
 
-    // The gap limit ends the TLP, which counts against credits even if it was to end nullified
-    function void cut_tlp(tlp_c t);
-      t.cut = 1'b1;
+    // A TLP ended before its eop counts against credits even if it was to end nullified
+    function void end_early(tlp_c t);
       t.sent_done = 1'b1;
       if (t.nullify) begin
         consumed_hdr[t.cls] += 1;
@@ -825,17 +824,19 @@ package qps_tb_ingress_pkg;
       end
     endfunction
 
+    // The gap limit ends the TLP
+    function void cut_tlp(tlp_c t);
+      t.cut = 1'b1;
+      end_early(t);
+    endfunction
+
     // A sop inside an open TLP ends that TLP. The gap limit ends it instead if it fires in the
-    // same cycle. The TLP counts against credits even if it was to end nullified.
+    // same cycle.
     function void fail_open_tlp(tlp_c t);
       if (model_gap == gap_limit) t.cut = 1'b1;
       t.failed = 1'b1;
-      t.sent_done = 1'b1;
       t.settled = 1'b1;
-      if (t.nullify) begin
-        consumed_hdr[t.cls] += 1;
-        consumed_data[t.cls] += t.credits;
-      end
+      end_early(t);
       seen_fail_open++;
       close_after(t);
     endfunction
