@@ -614,9 +614,11 @@ bits ignore the write, RW1C bits are cleared where a 1 is written, and W1 bits
 start their action. A configuration read returns all four bytes of the
 register dword at the request's register address. A poisoned configuration
 write changes nothing and is answered with UR, with the completer ID of the
-bridge it addresses, like any other local configuration access. It sets the
-POISONED and UNSUPPORTED error kinds and Detected Parity Error in the
-upstream bridge, which received it, and nothing in the bridge it addresses.
+bridge it addresses, like any other local configuration access. Its
+completion is not ordered with those of other local configuration requests.
+It sets the POISONED and UNSUPPORTED error kinds and Detected Parity Error in
+the upstream bridge, which received it, and nothing in the bridge it
+addresses.
 
 The switch serves local configuration requests one at a time, in the order
 they arrive, and their completions leave in that order. A write takes effect,
