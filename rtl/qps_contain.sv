@@ -5,6 +5,7 @@ module qps_contain
 #(
     parameter qps_cfg_t CFG = QPS_CFG_STORAGE,
     parameter type log_rec_t = qps_log_rec_t,
+    parameter type rx_event_t = qps_rx_event_t,
     parameter type reg_req_t = qps_reg_req_t,
     parameter type msg_req_t = qps_msg_req_t,
     parameter type gen_req_t = qps_gen_req_t,
@@ -16,6 +17,9 @@ module qps_contain
     // Drop and error records of every ingress and egress
     input log_rec_t ingress_log[NPORTS],
     input log_rec_t egress_log [NPORTS],
+
+    // Receive events of every ingress
+    input rx_event_t ingress_event[NPORTS],
 
     // Register access from the configuration unit
     input  reg_req_t        reg_req,

@@ -20,6 +20,7 @@ module qps_ingress
     parameter type gen_req_t = qps_gen_req_t,
     parameter type cfg_req_t = qps_cfg_req_t,
     parameter type log_rec_t = qps_log_rec_t,
+    parameter type rx_event_t = qps_rx_event_t,
     localparam int unsigned WIDTH = qps_port_width(CFG, PORT),
     localparam int unsigned NPORTS = qps_num_ports(CFG),
     localparam int unsigned NSRC = NPORTS + 1
@@ -77,6 +78,7 @@ module qps_ingress
     output gen_req_t gen_req,
     output cfg_req_t cfg_req,
     output log_rec_t log_rec,
+    output rx_event_t rx_event,
 
     // Containment triggers enabled on this port
     input logic poison_drop,

@@ -398,6 +398,16 @@ package qps_pkg;
     logic [QPS_PORT_W-1:0]   closed_port;
   } qps_log_rec_t;
 
+  // Receive events of one ingress, for the error kinds and containment triggers. Each bit stands
+  // for every TLP of its kind that ends its receive checks in the cycle, whether or not the TLP
+  // gets a record, and comes in the cycle its record would enter the log if no record waited.
+  typedef struct packed {
+    logic poisoned;
+    logic poison_drop;
+    logic overflow;
+    logic malformed;
+  } qps_rx_event_t;
+
   // Status bits of a bridge set by hardware events, the index into status_event
   localparam int unsigned QPS_EV_CORRECTABLE = 0;
   localparam int unsigned QPS_EV_NONFATAL = 1;

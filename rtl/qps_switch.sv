@@ -128,6 +128,7 @@ module qps_switch
   qps_reg_req_t                              reg_req;
   logic              [            31:0]      reg_rdata;
   qps_log_rec_t                              ingress_log       [NPORTS];
+  qps_rx_event_t                             ingress_event     [NPORTS];
   qps_log_rec_t                              egress_log        [NPORTS];
   logic              [      NPORTS-1:0]      port_open;
   logic              [      NPORTS-1:0]      contain_drop;
@@ -291,6 +292,7 @@ module qps_switch
         .gen_req(ingress_gen[p]),
         .cfg_req(cfg_req[p]),
         .log_rec(ingress_log[p]),
+        .rx_event(ingress_event[p]),
         .poison_drop(poison_drop[p]),
         .overflow_close(overflow_close[p]),
         .malformed_close(malformed_close[p])
@@ -430,6 +432,7 @@ module qps_switch
       .clk(clk),
       .rst_n(rst_n_core),
       .ingress_log(ingress_log),
+      .ingress_event(ingress_event),
       .egress_log(egress_log),
       .reg_req(reg_req),
       .reg_rdata(reg_rdata),
