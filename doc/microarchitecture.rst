@@ -502,15 +502,48 @@ uncounted lines against its 31 and port 1 at most 10 against its 18, also
 through the rounds that broke the free-latency bound. In the accelerator run,
 port 0 held at most 28 and port 1 at most 27, against 31 each.
 
+Receive events
+~~~~~~~~~~~~~~
+
+Besides its records, every ingress drives ``rx_event`` to ``qps_contain``,
+which takes the POISONED error kind, Detected Parity Error and the receive
+triggers of the port from it. The bits are registered in parallel with
+``log_rec`` from the records decided in stage 5, so they leave in the cycle
+in which those records would enter the log if no record waited. A bit stands
+for every TLP of its kind that ends its receive checks in that cycle, whether
+or not the TLP has a record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bit
+     - Set for
+   * - ``poisoned``
+     - A poisoned TLP that passed rules 1 to 5, whatever follows: dropped by
+       rule 6, routing or access control, forwarded, answered or consumed
+   * - ``poison_drop``
+     - A poisoned memory write dropped by rule 6 on an armed downstream port
+   * - ``overflow``
+     - A TLP dropped as OVERFLOW
+   * - ``malformed``
+     - A TLP dropped as MALFORMED or TRUNCATED, including a TLP failed by a
+       sop
+
+A consumed TLP has no record, so ``poisoned`` is the only trace of a poisoned
+local message or of a poisoned broadcast that finds no open port. The upstream
+port drives the bits as well, and its bridge takes POISONED and Detected
+Parity Error from them.
+
 Containment on a receive trigger
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A trigger TLP is known at its tail in stage 5, and its record reaches
+A trigger TLP is known at its tail in stage 5, and its event reaches
 ``qps_contain`` in the next cycle, which raises ``contain_drop`` one cycle
 later. The TLPs received meanwhile must still be dropped as CONTAINED, so the
-ingress closes itself. When it writes a MALFORMED, TRUNCATED, OVERFLOW or
-armed POISONED record on a downstream port whose matching enable is set, it
-sets ``closing`` from the next cycle. While ``closing`` is set, every header
+ingress closes itself. When an event of a downstream port is a trigger whose
+enable is set (``malformed_close``, ``overflow_close``, or ``poison_drop``
+for a poisoned drop), it sets ``closing`` from the next cycle. While ``closing`` is set, every header
 copy that moves between stages and every sop in stage 5 is marked contained,
 and so is every new sop in stage 1. Because the pipeline keeps order, exactly
 the TLPs whose sop followed the trigger are marked. ``closing`` falls once
@@ -546,9 +579,9 @@ one record. A TLP caught when its sop reaches stage 5 takes no entry. A
 caught TLP whose eop is in stage 5 in the cycle it is caught keeps its entry
 and gets a bad tail, and the store returns its credits as usual.
 
-At the tail, the first rule that applies gives the outcome. A MALFORMED,
-TRUNCATED or OVERFLOW record of a caught TLP reaches ``qps_contain`` while the
-port is contained, where it sets only the error status.
+At the tail, the first rule that applies gives the outcome. The malformed or
+overflow event of a caught TLP reaches ``qps_contain`` while the port is
+contained, where it sets only the error status.
 
 .. list-table::
    :header-rows: 1
@@ -598,9 +631,10 @@ sop passes:
   packer stopped) and returns the failed TLP's credits.
 * When the sop is in stage 5, the ingress writes the failed TLP's record:
   CONTAINED if it was contained at sop, TRUNCATED if the gap limit fired in
-  the sop cycle, and MALFORMED otherwise. The record leaves stage 5 five
-  cycles after the sop, as a trigger record leaves five cycles after its eop,
-  so a malformed trigger takes effect in T + 6 with T the sop cycle.
+  the sop cycle, and MALFORMED otherwise. The record and its event leave
+  stage 5 five cycles after the sop, as those of a trigger TLP leave five
+  cycles after its eop, so a malformed trigger takes effect in T + 6 with T
+  the sop cycle.
 
 When that record is an enabled trigger, the new TLP is open at T. It is
 caught in flight at its sop, takes no entry, and ends as CONTAINED unless a
@@ -608,18 +642,15 @@ check of rule 4 comes first. Its beats and routing request otherwise go
 through the stages as usual, and it is counted at its own eop.
 
 A new TLP of one beat can have its own record in the same cycle as the
-failed TLP. The ingress then holds one record for a cycle. The older record
-goes first unless only the newer one is an enabled trigger, so no trigger
-waits behind a record that is not one. One held record is enough, because
-every record ends a TLP, and over a run of cycles that each send a record at
-most one more TLP ends than starts (the one open when the run began). An
-assertion checks that no third record meets the two. The store's PORT_CLOSED
-records wait for a cycle in which no record is pending.
-
-If both records of that cycle are enabled triggers of different kinds (a
-failed TLP as MALFORMED and a one-beat TLP as OVERFLOW), the second reaches
-``qps_contain`` a cycle after the port is contained. It then sets only the
-error status, and TRIGGER shows MALFORMED alone.
+failed TLP. The events of both leave in that cycle, so a failed TLP dropped
+as MALFORMED and a one-beat TLP dropped as OVERFLOW reach ``qps_contain``
+together. The records leave in arrival order, and the ingress holds the newer
+one for a cycle. One held record is enough, because every record ends a TLP,
+and over a run of cycles that each send a record at most one more TLP ends
+than starts (the one open when the run began). Assertions check that no third
+record meets the two, and that the event of every record left in the record's
+own cycle or the one before. The store's PORT_CLOSED records wait for a cycle
+in which no record is pending.
 
 A sop that arrives while the ingress discards beats after a cut ends the
 discard and starts a TLP as usual, because no TLP is open.

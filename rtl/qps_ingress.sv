@@ -395,11 +395,10 @@ module qps_ingress
   end
 
   // Order the records of this cycle. At most two wait: one held from the last cycle and a new
-  // one, or the record of a failed TLP and the tail record of the sop that failed it. The older
-  // one goes first unless only the newer one is an enabled trigger, so that no trigger is late.
+  // one, or the record of a failed TLP and the tail record of the sop that failed it. They leave
+  // in arrival order, because the receive events carry the triggers of both in their own cycle.
   typedef struct packed {
     logic                    valid;
-    logic                    closes;
     qps_reason_e             reason;
     logic [QPS_HDR_BITS-1:0] hdr;
   } record_t;
@@ -409,24 +408,11 @@ module qps_ingress
   record_t held;
   record_t older;
   record_t newer;
-  record_t rec_out;
   logic held_valid;
-  logic rec_swap;
 
   always_comb begin
-    fail_rec = '{valid: fail5, closes: fail_close, reason: fail_reason, hdr: cur5.info.hdr};
-    tail_rec = '{valid: tail_record, closes: 1'b0, reason: tail_reason, hdr: tlp5.info.hdr};
-    if (PORT != 0) begin
-      case (tail_reason)
-        QPS_RSN_MALFORMED, QPS_RSN_TRUNCATED: tail_rec.closes = malformed_close;
-        QPS_RSN_OVERFLOW: tail_rec.closes = overflow_close;
-        QPS_RSN_POISONED:
-        tail_rec.closes = poison_drop && qps_hdr_type(tlp5.info.hdr) == 5'b00000
-            && qps_hdr_has_data(tlp5.info.hdr);
-        default: ;
-      endcase
-    end
-
+    fail_rec = '{valid: fail5, reason: fail_reason, hdr: cur5.info.hdr};
+    tail_rec = '{valid: tail_record, reason: tail_reason, hdr: tlp5.info.hdr};
     older = fail5 ? fail_rec : tail_rec;
     newer = '0;
     if (held_valid) begin
@@ -436,17 +422,42 @@ module qps_ingress
     end else if (fail5) begin
       newer = tail_rec;
     end
-    rec_swap = newer.valid && newer.closes && !older.closes;
-    rec_out = rec_swap ? newer : older;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) held_valid <= 1'b0;
-    else held_valid <= rec_swap || newer.valid;
+    else held_valid <= newer.valid;
   end
 
   always_ff @(posedge clk) begin
-    held <= rec_swap ? older : newer;
+    held <= newer;
+  end
+
+  // Receive events of the TLPs that end their checks in this cycle. A poisoned TLP counts once it
+  // has passed rules 1 to 5, so only the reasons of those rules take it out, and a consumed TLP
+  // without a record still counts.
+  rx_event_t event_now;
+  logic tail_end;
+  logic tail_early;
+  logic closes_now;
+
+  always_comb begin
+    tail_end = s5.valid && s5.eop && !s5.nullify && !fail_next;
+    tail_early = tail_record && tail_reason inside {QPS_RSN_MALFORMED, QPS_RSN_OVERFLOW,
+        QPS_RSN_CONTAINED, QPS_RSN_TRUNCATED};
+    event_now = '0;
+    event_now.poisoned = tail_end && tlp5.info.poisoned && !tail_early;
+    event_now.poison_drop = tail_record && tlp5.poison && tail_reason == QPS_RSN_POISONED;
+    event_now.overflow = tail_record && tail_reason == QPS_RSN_OVERFLOW;
+    event_now.malformed = (fail5 && fail_reason != QPS_RSN_CONTAINED)
+        || (tail_record && tail_reason inside {QPS_RSN_MALFORMED, QPS_RSN_TRUNCATED});
+    closes_now = PORT != 0 && ((event_now.poison_drop && poison_drop)
+        || (event_now.overflow && overflow_close) || (event_now.malformed && malformed_close));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rx_event <= '0;
+    else rx_event <= event_now;
   end
 
   // Close the port from an enabled trigger until containment takes over
@@ -458,7 +469,7 @@ module qps_ingress
     if (!rst_n) begin
       closing <= 1'b0;
       closing_wait <= '0;
-    end else if (rec_out.valid && rec_out.closes && !contain_drop) begin
+    end else if (closes_now && !contain_drop) begin
       closing <= 1'b1;
       closing_wait <= '0;
     end else if (closing) begin
@@ -657,20 +668,20 @@ module qps_ingress
       log_valid  <= 1'b0;
       log_reason <= QPS_RSN_MALFORMED;
     end else begin
-      log_valid  <= rec_out.valid || closed_valid;
-      log_reason <= rec_out.valid ? rec_out.reason : QPS_RSN_PORT_CLOSED;
+      log_valid  <= older.valid || closed_valid;
+      log_reason <= older.valid ? older.reason : QPS_RSN_PORT_CLOSED;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rec_out.valid) log_hdr <= rec_out.hdr;
+    if (older.valid) log_hdr <= older.hdr;
     else if (closed_valid) log_hdr <= closed_hdr;
     log_closed_port <= closed_port;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) log_closed <= 1'b0;
-    else log_closed <= !rec_out.valid && closed_valid;
+    else log_closed <= !older.valid && closed_valid;
   end
 
   always_comb begin
@@ -860,6 +871,49 @@ module qps_ingress
   else $error("qps_ingress: failed TLP still stored");
   assert property (@(posedge clk) disable iff (!rst_n) !(held_valid && fail5 && tail_record))
   else $error("qps_ingress: three records in one cycle");
+
+  // Match the receive events with the records. A record waits at most one cycle, so its event
+  // came in its own cycle or the one before, and an event finds its record leaving or held.
+  logic own_record;
+  logic record_malformed;
+  logic record_overflow;
+  logic record_poisoned;
+  logic held_malformed;
+  logic held_overflow;
+  logic held_poisoned;
+
+  always_comb begin
+    own_record = log_valid && !log_closed;
+    record_malformed = own_record && log_reason inside {QPS_RSN_MALFORMED, QPS_RSN_TRUNCATED};
+    record_overflow = own_record && log_reason == QPS_RSN_OVERFLOW;
+    record_poisoned = own_record && log_reason == QPS_RSN_POISONED;
+    held_malformed = held_valid && held.reason inside {QPS_RSN_MALFORMED, QPS_RSN_TRUNCATED};
+    held_overflow = held_valid && held.reason == QPS_RSN_OVERFLOW;
+    held_poisoned = held_valid && held.reason == QPS_RSN_POISONED;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_malformed |-> rx_event.malformed || $past(rx_event.malformed))
+  else $error("qps_ingress: malformed record without its event");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_overflow |-> rx_event.overflow || $past(rx_event.overflow))
+  else $error("qps_ingress: overflow record without its event");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_poisoned |-> rx_event.poisoned || $past(rx_event.poisoned))
+  else $error("qps_ingress: poisoned record without its event");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_event.malformed |-> record_malformed || held_malformed)
+  else $error("qps_ingress: malformed event without its record");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_event.overflow |-> record_overflow || held_overflow)
+  else $error("qps_ingress: overflow event without its record");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_event.poison_drop |-> rx_event.poisoned && (record_poisoned || held_poisoned))
+  else $error("qps_ingress: poisoned drop without its record");
+  if (PORT == 0) begin : g_upstream_events
+    assert property (@(posedge clk) disable iff (!rst_n) !rx_event.poison_drop)
+    else $error("qps_ingress: poisoned drop on the upstream port");
+  end
 `endif
 
 endmodule

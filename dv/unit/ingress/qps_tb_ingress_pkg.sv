@@ -37,6 +37,8 @@ package qps_tb_ingress_pkg;
     int fail_gap;
     bit fc_drop;
     bit triggered;
+    bit route_fixed;
+    qps_route_rsp_t fixed_rsp;
 
     // Receive events seen by the port
     bit contained_sop;
@@ -47,6 +49,8 @@ package qps_tb_ingress_pkg;
     bit end_nullified;
     bit sent_done;
     bit settled;
+    bit poison_hit;
+    int end_cycle;
 
     // Routing
     qps_route_rsp_t rsp;
@@ -93,6 +97,10 @@ package qps_tb_ingress_pkg;
     R_END
   } reader_state_e;
 
+  // A beat driven in one cycle is on the port in the next (T), and its receive event is sampled
+  // in T + 6, the cycle in which its trigger takes effect
+  localparam int EVENT_DELAY = 7;
+
   // Cumulative percentages of the random TLP kinds: memory write, memory read, completion with
   // and without data, message with and without data, configuration read and write, I/O write
   // and fetch-and-add
@@ -119,6 +127,7 @@ package qps_tb_ingress_pkg;
     qps_line_ref_t          line_free;
     qps_pool_req_t          pool_req;
     qps_log_rec_t           log_rec;
+    qps_rx_event_t          rx_event;
     qps_enq_t               enq;
     qps_live_t              live;
     qps_takeback_req_t      takeback_req;
@@ -173,6 +182,12 @@ package qps_tb_ingress_pkg;
     int seen_ur;
     int seen_self_close;
     int seen_fail_open;
+    int seen_poisoned_event;
+    int seen_consumed_poison;
+    int seen_poison_drop;
+    int seen_overflow_event;
+    int seen_malformed_event;
+    int seen_double_event;
 
     // Stimulus and expectations
     int unsigned rng;
@@ -198,6 +213,10 @@ package qps_tb_ingress_pkg;
     // Sender and the receive rules of the port
     bit contain_drop_next;
     bit self_close;
+    bit poison_arm;
+    int now;
+    qps_rx_event_t event_due[int];
+    qps_rx_event_t event_seen[int];
     bit closed_model;
     int release_at;
     tlp_c cur;
@@ -564,6 +583,18 @@ package qps_tb_ingress_pkg;
       return null;
     endfunction
 
+    // A poisoned message with data and the given routing, without errors
+    function tlp_c poisoned_message(logic [2:0] routing);
+      for (int tries = 0; tries < 20000; tries++) begin
+        tlp_c t;
+        t = make_tlp(5, 1'b0);
+        if (t.poisoned && qps_hdr_type(t.hdr) == {2'b10, routing}) return t;
+        tlps.delete(t.id);
+      end
+      $fatal(1, "[%s] no poisoned message of routing %3b", name, routing);
+      return null;
+    endfunction
+
     // A memory write that stalls past the gap limit if it spans more than one beat
     function tlp_c stalled_write();
       tlp_c t;
@@ -586,6 +617,7 @@ package qps_tb_ingress_pkg;
         rsp.egress_mask = '0;
         rsp.egress_mask[route_egress] = 1'b1;
       end
+      if (t.route_fixed) return t.fixed_rsp;
       if (force_forward) return rsp;
       r = int'(urange(0, 99));
       if (t.is_cfg) begin
@@ -632,6 +664,7 @@ package qps_tb_ingress_pkg;
       else if (t.overflow) rec.reason = QPS_RSN_OVERFLOW;
       else if (t.len_bad) rec.reason = QPS_RSN_MALFORMED;
       else if (t.caught) rec.reason = QPS_RSN_CONTAINED;
+      else if (t.poison_hit) rec.reason = QPS_RSN_POISONED;
       else dropped = 1'b0;
 
       // Tail state that the egress readers see. A TLP caught in flight may have its stored copy
@@ -647,6 +680,7 @@ package qps_tb_ingress_pkg;
         t.resolved = 1'b1;
         return;
       end
+      expect_event(t, dropped, rec.reason);
       if (dropped) begin
         rec_due.push_back(rec);
       end else if (t.stored) begin
@@ -663,11 +697,67 @@ package qps_tb_ingress_pkg;
       t.resolved = 1'b1;
     endfunction
 
+    // Receive events of a TLP that has not ended nullified, in the cycle its checks end. A poisoned
+    // TLP that passes rules 1 to 5 counts whatever its outcome, also without a record.
+    function void expect_event(tlp_c t, bit dropped, qps_reason_e reason);
+      qps_rx_event_t bits;
+      int at;
+      bits = '0;
+      if (dropped) begin
+        bits.malformed = reason inside {QPS_RSN_MALFORMED, QPS_RSN_TRUNCATED};
+        bits.overflow = reason == QPS_RSN_OVERFLOW;
+        bits.poisoned = reason == QPS_RSN_POISONED;
+        bits.poison_drop = reason == QPS_RSN_POISONED;
+      end else begin
+        bits.poisoned = t.poisoned;
+        if (t.poisoned && !t.forward && !(t.rsp.target inside {QPS_TGT_UR, QPS_TGT_CONFIG,
+            QPS_TGT_DROP}))
+          seen_consumed_poison++;
+      end
+      if (bits == '0) return;
+      at = t.end_cycle + EVENT_DELAY;
+      if (!event_due.exists(at)) event_due[at] = '0;
+      event_due[at] |= bits;
+    endfunction
+
+    // Compare the receive events seen with those expected, by cycle
+    function void check_events(string what);
+      int mismatches;
+      mismatches = 0;
+      foreach (event_due[at]) begin
+        qps_rx_event_t seen;
+        seen = event_seen.exists(at) ? event_seen[at] : '0;
+        if (seen != event_due[at]) begin
+          check(1'b0, $sformatf("%s: receive events in cycle %0d: %4b, expected %4b", what, at,
+                                seen, event_due[at]));
+          mismatches++;
+        end
+      end
+      foreach (event_seen[at]) begin
+        if (!event_due.exists(at)) begin
+          check(1'b0, $sformatf("%s: receive events in cycle %0d: %4b, expected none", what, at,
+                                event_seen[at]));
+          mismatches++;
+        end
+      end
+      check(mismatches == 0, $sformatf("%s: receive events match the model", what));
+      event_due.delete();
+      event_seen.delete();
+    endfunction
+
+    // Receive events seen for a TLP, once its checks have ended
+    function qps_rx_event_t events_of(tlp_c t);
+      int at;
+      at = t.end_cycle + EVENT_DELAY;
+      return event_seen.exists(at) ? event_seen[at] : '0;
+    endfunction
+
     // One cycle of the sender and of the receive rules of the port
-    function beat_t drive(bit fc_valid, qps_fc_t fc_adv, bit self_close_now);
+    function beat_t drive(bit fc_valid, qps_fc_t fc_adv, bit self_close_now, int now_cycle);
       beat_t beat;
       bit link_cut;
       self_close = self_close_now;
+      now = now_cycle;
       beat = '0;
       beat.dwords = QPS_DWORDS_W'(beat_dw);
       link_cut = 1'b0;
@@ -760,6 +850,8 @@ package qps_tb_ingress_pkg;
         if (model_in_tlp) fail_open_tlp(model_tlp);
         model_tlp = cur;
         cur.contained_sop = contain_drop_next || closed_before;
+        cur.poison_hit = port != 0 && poison_arm && cur.poisoned
+            && qps_hdr_type(cur.hdr) == 5'b00000;
 
         // The TLP whose sop triggers containment is open at the trigger
         if (closed_model && !closed_before) cur.caught = 1'b1;
@@ -769,6 +861,7 @@ package qps_tb_ingress_pkg;
         if (beat.eop) begin
           cur.end_nullified = beat.nullify;
           cur.sent_done = 1'b1;
+          cur.end_cycle = now;
           ended_last = cur;
           close_after(cur);
         end
@@ -783,6 +876,7 @@ package qps_tb_ingress_pkg;
           if (beat.eop) begin
             model_tlp.end_nullified = beat.nullify;
             model_tlp.sent_done = 1'b1;
+            model_tlp.end_cycle = now;
             model_in_tlp = 1'b0;
             ended_last = model_tlp;
             close_after(model_tlp);
@@ -804,15 +898,15 @@ package qps_tb_ingress_pkg;
       return beat;
     endfunction
 
-    // Close the port model after the eop or gap-limit cycle of a TLP that the port drops as
-    // MALFORMED or TRUNCATED, while its malformed trigger is enabled
+    // Close the port model after the eop, failing sop or gap-limit cycle of a TLP that is an
+    // enabled trigger. The malformed and overflow triggers are enabled together.
     function void close_after(tlp_c t);
-      bit malformed;
-      if (port == 0 || !self_close || contain_drop_next || closed_model) return;
+      bit trigger;
+      if (port == 0 || contain_drop_next || closed_model) return;
       if (t.contained_sop || t.end_nullified) return;
-      if (t.cut || t.failed) malformed = 1'b1;
-      else malformed = t.hdr_bad || (!t.overflow && t.len_bad);
-      if (malformed) closed_model = 1'b1;
+      if (t.cut || t.failed || t.hdr_bad || t.overflow || t.len_bad) trigger = self_close;
+      else trigger = !t.caught && t.poison_hit && poison_arm;
+      if (trigger) closed_model = 1'b1;
     endfunction
 
     // A TLP ended before its eop counts against credits even if it was to end nullified
@@ -827,6 +921,7 @@ package qps_tb_ingress_pkg;
     // The gap limit ends the TLP
     function void cut_tlp(tlp_c t);
       t.cut = 1'b1;
+      t.end_cycle = now;
       end_early(t);
     endfunction
 
@@ -835,6 +930,7 @@ package qps_tb_ingress_pkg;
     function void fail_open_tlp(tlp_c t);
       if (model_gap == gap_limit) t.cut = 1'b1;
       t.failed = 1'b1;
+      t.end_cycle = now;
       t.settled = 1'b1;
       end_early(t);
       seen_fail_open++;
@@ -925,6 +1021,8 @@ package qps_tb_ingress_pkg;
       resolve_q.delete();
       rec_due.delete();
       tlps.delete();
+      event_due.delete();
+      event_seen.delete();
       for (int i = 0; i < 3; i++) begin
         consumed_hdr[i]  = 0;
         consumed_data[i] = 0;
@@ -957,9 +1055,26 @@ package qps_tb_ingress_pkg;
     endfunction
 
     // One clock of the routing, buffer, pool, log, order-queue and reader models
-    function void clock(sample_t s);
+    function void clock(sample_t s, int now_cycle);
       cycle++;
       self_close = s.self_close;
+
+      // Receive events, and containment from them as the containment unit latches it
+      if (s.rx_event != '0) begin
+        event_seen[now_cycle] = s.rx_event;
+        if (s.rx_event.poisoned) seen_poisoned_event++;
+        if (s.rx_event.poison_drop) seen_poison_drop++;
+        if (s.rx_event.overflow) seen_overflow_event++;
+        if (s.rx_event.malformed) seen_malformed_event++;
+        if (s.rx_event.overflow && s.rx_event.malformed) seen_double_event++;
+        if (port != 0 && !contain_drop_next && ((self_close && (s.rx_event.malformed
+            || s.rx_event.overflow)) || (poison_arm && s.rx_event.poison_drop))) begin
+          check(closed_model, "trigger event without a trigger in the model");
+          contain_drop_next = 1'b1;
+          release_at = cycle + int'(urange(20, 60));
+          seen_self_close++;
+        end
+      end
 
       // Routing requests and responses
       for (int i = QPS_ROUTE_LAT - 1; i > 0; i--) route_pipe[i] = route_pipe[i-1];
@@ -1037,15 +1152,6 @@ package qps_tb_ingress_pkg;
           end
         end
         if (int'(s.log_rec.reason) < QPS_REASONS) seen_reason[s.log_rec.reason]++;
-
-        // Latch containment from the record, as the containment unit does
-        if (port != 0 && self_close && !contain_drop_next && (s.log_rec.reason == QPS_RSN_MALFORMED
-            || s.log_rec.reason == QPS_RSN_TRUNCATED)) begin
-          check(closed_model, "malformed record without a trigger in the model");
-          contain_drop_next = 1'b1;
-          release_at = cycle + int'(urange(20, 60));
-          seen_self_close++;
-        end
         check(found, $sformatf(
               "unexpected record reason %0d id %0d", s.log_rec.reason,
               qps_hdr_dw1_id(s.log_rec.hdr)));
@@ -1372,6 +1478,7 @@ package qps_tb_ingress_pkg;
       check(quiescent, $sformatf("%s: quiescent", what));
       check(lines_held == 0, $sformatf("%s: %0d lines still held", what, lines_held));
       check(rec_due.size() == 0, $sformatf("%s: %0d records missing", what, rec_due.size()));
+      check_events(what);
       if (rec_due.size() > 0)
         $display("[%s] first missing record reason %0d TLP %0d", name, rec_due[0].reason,
                  rec_due[0].id);
@@ -1476,6 +1583,12 @@ package qps_tb_ingress_pkg;
       check(seen_reason[QPS_RSN_CONTAINED] > 0, "run reached CONTAINED records");
       check(seen_reason[QPS_RSN_TRUNCATED] > 0, "run reached TRUNCATED records");
       check(seen_reason[QPS_RSN_POISONED] > 0, "run reached POISONED records");
+      $display("[%s] receive events: poisoned %0d (%0d of consumed TLPs expected), poisoned drops %0d, overflow %0d, malformed %0d, overflow with malformed %0d",
+               name, seen_poisoned_event, seen_consumed_poison, seen_poison_drop,
+               seen_overflow_event, seen_malformed_event, seen_double_event);
+      check(seen_consumed_poison > 0, "run reached poisoned TLPs that the port consumes");
+      check(port == 0 || seen_poison_drop > 0, "run reached poisoned drops");
+      check(seen_double_event > 0, "run reached overflow and malformed events together");
       check(seen_takeback > 0, "run reached take-back");
       check(seen_live_read > 0, "run reached reads before the tail");
       check(seen_ingress_free > 0, "run reached ingress line frees");

@@ -59,6 +59,8 @@ module qps_tb_ingress_unit
   qps_gen_req_t gen_req;
   qps_cfg_req_t cfg_req;
   qps_log_rec_t log_rec;
+  qps_rx_event_t rx_event;
+  logic poison_arm;
 
   qps_ingress #(
       .CFG (CFG),
@@ -98,12 +100,14 @@ module qps_tb_ingress_unit
       .gen_req(gen_req),
       .cfg_req(cfg_req),
       .log_rec(log_rec),
-      .poison_drop(1'b0),
-      .overflow_close(1'b0),
+      .rx_event(rx_event),
+      .poison_drop(poison_arm),
+      .overflow_close(self_close),
       .malformed_close(self_close)
   );
 
   harness_c harness;
+  int now;
   bit in_reset;
   bit takeback_pending;
   int traffic_epoch;
@@ -115,6 +119,9 @@ module qps_tb_ingress_unit
       failed = harness.failed;
     end
   end
+
+  // Count cycles for the sender and the samples alike
+  always @(posedge clk) now <= now + 1;
 
   // Sample the unit and drive its partner ports
   always @(posedge clk) begin
@@ -129,6 +136,7 @@ module qps_tb_ingress_unit
           line_free: line_free,
           pool_req: pool_req,
           log_rec: log_rec,
+          rx_event: rx_event,
           enq: enq,
           live: live,
           takeback_req: takeback_req,
@@ -141,7 +149,7 @@ module qps_tb_ingress_unit
           ido_cpl_enable: snap[PORT].ido_cpl_enable,
           self_close: self_close
       };
-      harness.clock(sample);
+      harness.clock(sample, now);
       route_rsp <= harness.route_rsp_out;
       line_wr_done <= harness.line_wr_done_out;
       pool_gnt <= harness.pool_gnt_out;
@@ -259,7 +267,7 @@ module qps_tb_ingress_unit
   always @(posedge clk) begin
     if (!in_reset && rst_n) begin
       beat_t beat;
-      beat = harness.drive(fc_valid, fc_adv, self_close);
+      beat = harness.drive(fc_valid, fc_adv, self_close, now);
       if (beat.link_back) link_up <= 1'b1;
       if (beat.fc_drop) fc_enable <= 1'b0;
       if (beat.link_down) link_up <= 1'b0;
@@ -275,6 +283,7 @@ module qps_tb_ingress_unit
 
 `include "qps_tb_ingress_nullify.svh"
 `include "qps_tb_ingress_framing.svh"
+`include "qps_tb_ingress_events.svh"
 
   initial begin
     harness = new(NAME, PORT, NPORTS, WIDTH, GAP_LIMIT, CREDITS, seed, CFG.num_down);
@@ -292,6 +301,8 @@ module qps_tb_ingress_unit
     fc_enable = 1'b1;
     contain_drop = 1'b0;
     self_close = 1'b0;
+    poison_arm = 1'b0;
+    now = 0;
     link_up = 1'b1;
     pool_low = 1'b0;
     rx_valid = 1'b0;
@@ -374,17 +385,24 @@ module qps_tb_ingress_unit
     join
     drain("containment");
 
-    // Containment from malformed and truncated TLPs of the port itself
+    // Containment from malformed, truncated and armed poisoned TLPs of the port itself
     $display("[%s] containment on the port's own triggers", NAME);
     self_close = 1'b1;
+    poison_arm = PORT != 0;
+    harness.poison_arm = poison_arm;
     for (int i = 0; i < 4; i++) begin
       harness.send_q.push_back(harness.stalled_write());
       traffic(60, 1'b1);
     end
-    while (harness.send_q.size() > 0 || harness.sending || harness.contain_drop_next
-           || harness.closed_model)
-      @(posedge clk);
+    for (int pass = 0; pass < 2; pass++) begin
+      while (harness.send_q.size() > 0 || harness.sending || harness.contain_drop_next
+             || harness.closed_model)
+        @(posedge clk);
+      repeat (10) @(posedge clk);
+    end
     self_close = 1'b0;
+    poison_arm = 1'b0;
+    harness.poison_arm = 1'b0;
     drain("own triggers");
     check(PORT == 0 || harness.seen_self_close > 0,
           "run reached containment on the port's own triggers");
@@ -397,6 +415,9 @@ module qps_tb_ingress_unit
     // A sop inside an open TLP
     sop_inside_run();
     check(harness.seen_fail_open > 0, "run reached a sop inside an open TLP");
+
+    // Receive events without a record, and two trigger events in one cycle
+    receive_event_cases();
 
     // Credit restart on fc_enable
     $display("[%s] fc_enable restart", NAME);
