@@ -503,6 +503,15 @@ posted credits are nearly full. Its model expects one record per failed TLP
 six cycles after the failing sop, the credits back and the new TLP
 delivered.
 
+The same testbench predicts the receive events (``rx_event``) of every TLP
+from the receive rules and compares them with the ingress cycle by cycle at
+every drain, and its containment model closes the port from the events. Its
+directed cases send a poisoned local message that the port consumes, a
+poisoned broadcast whose egress mask is empty (upstream port), and a cutting
+sop whose own one-beat read is beyond the non-posted header credits, which
+must give the malformed and overflow events in one cycle. During the run on
+the port's own triggers the downstream ports also arm the poisoned trigger.
+
 Nullified TLPs and spare entries
 --------------------------------
 
