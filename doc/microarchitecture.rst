@@ -218,12 +218,45 @@ Log records
 
 Every ingress and egress drives ``log_rec`` for one cycle per record, and
 the containment unit takes a record from every producer in every cycle.
-Triggers of containment are derived from the records of the port itself.
 A record goes to the log of ``port``, except that a PORT_CLOSED record of an
 egress goes to that egress's log, and a PORT_CLOSED record of an ingress goes
 to the log of ``closed_port`` when ``closed_valid`` is set. An ingress sets
 them when it writes the record of a TLP that a closing egress abandoned
 before its tail.
+
+Receive events
+~~~~~~~~~~~~~~
+
+Every ingress also drives ``rx_event`` (``qps_rx_event_t``) to the
+containment unit. The bits are registered and come in the cycle in which the
+ingress would send the TLP's record if no record were waiting. Each bit
+stands for every TLP of its kind that ends its receive checks in that cycle,
+so two TLPs that end together both show, with or without a record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bit
+     - TLPs that end in the cycle
+   * - ``poisoned``
+     - A poisoned TLP reached rule 6, also one consumed without a record
+   * - ``poison_drop``
+     - Rule 6 dropped a poisoned posted write on an armed port
+   * - ``overflow``
+     - Dropped as OVERFLOW
+   * - ``malformed``
+     - Dropped as MALFORMED or TRUNCATED
+
+The containment triggers of downstream port k are ``poison_drop``,
+``overflow`` and ``malformed`` of ingress k, gated by the enables in
+QPS_CTN_CTL of bridge k, and latch containment at the next clock edge. Two
+triggers that end in one cycle therefore set their TRIGGER bits together,
+also when the ingress holds one of their records for a cycle. The events of
+every port, port 0 included, set the MALFORMED, OVERFLOW and POISONED error
+kinds through ``error_set`` one cycle later, which is the cycle in which a
+record would set them. Records set only UNSUPPORTED, UNEXPECTED_CPL and
+ACCESS, and fill the log FIFO and the reason counters.
 
 Status events
 ~~~~~~~~~~~~~
@@ -241,8 +274,8 @@ and Device Status bits. The unit derives the events from its own inputs:
 * ``system_error`` of ``qps_route``, which is valid with ``route_rsp`` for an
   ERR_NONFATAL or ERR_FATAL from a downstream device, gives Received System
   Error,
-* a poisoned TLP of an ingress gives Detected Parity Error in the bridge of
-  that ingress.
+* the ``poisoned`` event of an ingress gives Detected Parity Error in the
+  bridge of that ingress.
 
 The error kind of an answer follows the port that received the request, not
 the completer. Routing names another bridge as completer for a poisoned
@@ -251,16 +284,11 @@ answers because ARI Forwarding Enable is clear, and both errors still go to
 the upstream bridge. An access-control CA is always answered by the bridge of
 the receiving port.
 
-An ingress logs a poisoned TLP that it forwards or answers, or that rule 6
-drops, with a POISONED record. A poisoned TLP that access control or routing
-drops gets only its drop record, so the unit also takes an UNSUPPORTED,
-UNEXPECTED_CPL, ACCESS or ERROR_MSG record of an ingress whose header has EP
-and Fmt bit 1 set as poisoned. It sets POISONED through ``error_set`` and
-Detected Parity Error from that record, one cycle after it arrives and in
-the same cycle as a POISONED record would. The ingress writes none of these
-four reasons for a TLP dropped by an earlier rule, and a TLP that already has
-a POISONED record gets none of them, so no TLP is counted twice. PORT_CLOSED
-records never set POISONED.
+POISONED and Detected Parity Error follow the ``poisoned`` event alone. A
+poisoned TLP that access control or routing drops, and a poisoned message
+that the switch consumes without a record, set them exactly once, as a
+forwarded one does. Records of any reason, PORT_CLOSED included, never set
+POISONED.
 
 ``bridge_reset`` holds the bridges in their reset state from the upstream
 link-down until the upstream link is up again. The upstream link being down

@@ -476,9 +476,20 @@ Secondary Status of bridge k) in the bridge of the receiving port, with
 ERR_NONFATAL for POISONED where it is enabled. A last round repeats some cases
 with POISONED masked.
 
-The containment unit testbench ends with directed cases after a reset: UR
-answers that name another bridge as completer, and poisoned drop records of
-every reason with and without data. Each is read back through QPS_ERR_STS,
+The containment unit testbench drives the receive events of each ingress
+together with its records, as the ingress does: two TLPs can end in one
+cycle, one of their records then follows a cycle later, and a poisoned
+message can end with an event and no record. The model takes the triggers,
+the MALFORMED, OVERFLOW and POISONED kinds and Detected Parity Error from the
+events. The testbench ends with directed cases after a reset: UR answers
+that name another bridge as completer, poisoned drop records of every reason
+with and without data, a consumed poisoned message on every port (POISONED,
+Detected Parity Error, the Device Status bit and one message of the kind's
+severity, and no record), and on every downstream port two triggers that end
+in one cycle (MALFORMED with OVERFLOW, TRUNCATED with an armed poisoned
+write) and an OVERFLOW whose record waits a cycle behind another record. The
+port must be contained in the cycle after the events, with every TRIGGER
+bit of that cycle. Each case is read back through QPS_CTN_STS, QPS_ERR_STS,
 the log counters and the status events and compared with its model.
 
 Sop inside an open TLP
@@ -1237,8 +1248,8 @@ was built with ``scripts/verilate.sh`` and run on its own, not through
      - 1,190,070
      - 0
    * - containment
-     - 1
-     - 5,679,565
+     - 1, 2, 3
+     - 6,720,793, 6,720,012 and 6,721,249
      - 0
    * - configuration
      - 1

@@ -72,7 +72,6 @@ module qps_contain
   localparam int unsigned KIND_W = $clog2(KINDS);
   localparam int unsigned SWITCH_RESET_CYCLES = 8;
   localparam int unsigned SWITCH_RESET_W = $clog2(SWITCH_RESET_CYCLES + 1);
-  localparam logic [4:0] TYPE_MEM = 5'b00000;
 
   // One record as the logs see it
   typedef struct packed {
@@ -86,9 +85,6 @@ module qps_contain
   record_t                                         raw                  [RECORDS];
   logic          [       RECORDS-1:0]              held_valid;
   record_t                                         held                 [RECORDS];
-  logic          [        NPORTS-1:0]              event_poison;
-  logic          [        NPORTS-1:0]              event_overflow;
-  logic          [        NPORTS-1:0]              event_malformed;
   // Only the upstream link-down matters at this level
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [        NPORTS-1:0]              link_fall;
@@ -96,7 +92,6 @@ module qps_contain
   logic          [              31:0]              port_value           [ NPORTS];
   logic          [        NPORTS-1:0][  KINDS-1:0] msg_new;
   logic          [        NPORTS-1:0][2*KINDS-1:0] severity;
-  logic          [        NPORTS-1:0]              poisoned_drop;
   logic          [        NPORTS-1:0][  KINDS-1:0] error_set;
   logic          [        NPORTS-1:0][  KINDS-1:0] error_set_q;
   logic          [        NPORTS-1:0][        3:0] error_detected;
@@ -144,42 +139,16 @@ module qps_contain
     end
   end
 
-  // Decode triggers straight from the records, so a port closes in the next cycle
-  always_comb begin
-    event_poison = '0;
-    event_overflow = '0;
-    event_malformed = '0;
-    for (int unsigned i = 0; i < RECORDS; i++) begin
-      for (int unsigned p = 1; p < NPORTS; p++) begin
-        if (raw[i].valid && raw[i].log_port == QPS_PORT_W'(p)) begin
-          if (raw[i].reason == QPS_RSN_POISONED && raw[i].dw[0][30] &&
-              raw[i].dw[0][28:24] == TYPE_MEM)
-            event_poison[p] = 1'b1;
-          if (raw[i].reason == QPS_RSN_OVERFLOW) event_overflow[p] = 1'b1;
-          if (raw[i].reason == QPS_RSN_MALFORMED || raw[i].reason == QPS_RSN_TRUNCATED)
-            event_malformed[p] = 1'b1;
-        end
-      end
-    end
-  end
-
   // Error kinds set from outside the logs
+  localparam int unsigned KIND_MALFORMED = 0;
+  localparam int unsigned KIND_OVERFLOW = 1;
   localparam int unsigned KIND_UNSUPPORTED = 2;
   localparam int unsigned KIND_ACCESS = 4;
   localparam int unsigned KIND_POISONED = 5;
 
-  // Recognise a poisoned TLP that access control or routing dropped by its record. Only these
-  // reasons come from such a drop. A TLP dropped earlier never sets POISONED, and a forwarded or
-  // answered TLP already has a POISONED record of its own.
-  always_comb begin
-    for (int unsigned p = 0; p < NPORTS; p++) begin
-      poisoned_drop[p] = ingress_log[p].valid && ingress_log[p].reason inside {
-          QPS_RSN_UNSUPPORTED, QPS_RSN_UNEXPECTED_CPL, QPS_RSN_ACCESS, QPS_RSN_ERROR_MSG}
-          && qps_hdr_ep(ingress_log[p].hdr) && qps_hdr_has_data(ingress_log[p].hdr);
-    end
-  end
-
-  // Set error kinds of answers and poisoned drops in the bridge of the receiving port
+  // Set error kinds of answers and receive events in the bridge of the receiving port. Take
+  // MALFORMED, OVERFLOW and POISONED from the events, because a poisoned TLP can end without a
+  // record and a record can wait a cycle behind its event.
   always_comb begin
     error_set = '0;
     for (int unsigned p = 0; p < NPORTS; p++) begin
@@ -187,7 +156,9 @@ module qps_contain
         error_set[p][KIND_UNSUPPORTED] = 1'b1;
       if (answer_req[p].valid && answer_req[p].status == QPS_CPL_CA)
         error_set[p][KIND_ACCESS] = 1'b1;
-      error_set[p][KIND_POISONED] = poisoned_drop[p];
+      error_set[p][KIND_MALFORMED] = ingress_event[p].malformed;
+      error_set[p][KIND_OVERFLOW] = ingress_event[p].overflow;
+      error_set[p][KIND_POISONED] = ingress_event[p].poisoned;
     end
   end
 
@@ -222,7 +193,7 @@ module qps_contain
 
     // Detected Parity Error for a poisoned TLP in the bridge of its port
     for (int unsigned p = 0; p < NPORTS; p++) begin
-      if ((ingress_log[p].valid && ingress_log[p].reason == QPS_RSN_POISONED) || poisoned_drop[p])
+      if (ingress_event[p].poisoned)
         status_set[p][(p == 0) ? QPS_EV_PARITY : QPS_EV_SEC_PARITY] = 1'b1;
     end
   end
@@ -301,9 +272,9 @@ module qps_contain
         .rec_source(rec_source),
         .rec_dw(rec_dw),
         .error_set(error_set_q[p]),
-        .event_poison(event_poison[p]),
-        .event_overflow(event_overflow[p]),
-        .event_malformed(event_malformed[p]),
+        .event_poison(ingress_event[p].poison_drop),
+        .event_overflow(ingress_event[p].overflow),
+        .event_malformed(ingress_event[p].malformed),
         .link_up(link_up[p]),
         .fc_limit_valid(fc_limit_valid[p]),
         .secondary_reset(secondary_reset[p]),
@@ -425,11 +396,18 @@ module qps_contain
   assert property (@(posedge clk) disable iff (!rst_n) switch_reset |-> fc_enable == '0)
   else $error("qps_contain: credits enabled during a switch reset");
 
-  // Poisoned drops
-  for (genvar p = 0; p < NPORTS; p++) begin : g_poisoned_drop_checks
+  // Receive events
+  assert property (@(posedge clk) disable iff (!rst_n) !ingress_event[0].poison_drop)
+  else $error("qps_contain: poisoned write dropped on the upstream port");
+
+  for (genvar p = 0; p < NPORTS; p++) begin : g_event_checks
     assert property (@(posedge clk) disable iff (!rst_n)
-        poisoned_drop[p] |-> 32'(ingress_log[p].port) == p && !ingress_log[p].closed_valid)
-    else $error("qps_contain: poisoned drop record of another port");
+        ingress_event[p].poison_drop |-> ingress_event[p].poisoned)
+    else $error("qps_contain: poisoned write dropped without its poisoned event");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ingress_event[p].poisoned |=> status_event[p][(p == 0) ? QPS_EV_PARITY : QPS_EV_SEC_PARITY])
+    else $error("qps_contain: poisoned TLP without Detected Parity Error");
   end
 
   // Egress answers

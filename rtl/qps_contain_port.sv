@@ -20,7 +20,7 @@ module qps_contain_port
     input logic        [          31:0] rec_dw    [RECORDS][4],
     input logic        [     KINDS-1:0] error_set,
 
-    // Trigger records of this cycle
+    // Receive trigger events of this cycle
     input logic event_poison,
     input logic event_overflow,
     input logic event_malformed,
@@ -86,12 +86,9 @@ module qps_contain_port
   localparam logic [15:0] SEV_RESET = 16'h651A;
 
   // Error kinds
-  localparam int unsigned KIND_MALFORMED = 0;
-  localparam int unsigned KIND_OVERFLOW = 1;
   localparam int unsigned KIND_UNSUPPORTED = 2;
   localparam int unsigned KIND_UNEXPECTED_CPL = 3;
   localparam int unsigned KIND_ACCESS = 4;
-  localparam int unsigned KIND_POISONED = 5;
   localparam int unsigned KIND_SURPRISE_DOWN = 6;
   localparam int unsigned KIND_STALL = 7;
 
@@ -292,7 +289,8 @@ module qps_contain_port
     end
   end
 
-  // Map records to error kinds
+  // Map records to error kinds. MALFORMED, OVERFLOW and POISONED come with error_set from the
+  // receive events instead.
   always_comb begin
     kind_set = error_set;
     kind_set[KIND_SURPRISE_DOWN] = DOWN && (error_set[KIND_SURPRISE_DOWN] || surprise_q);
@@ -300,13 +298,9 @@ module qps_contain_port
     for (int unsigned i = 0; i < RECORDS; i++) begin
       if (rec_valid[i]) begin
         case (rec_reason[i])
-          QPS_RSN_MALFORMED, QPS_RSN_TRUNCATED: kind_set[KIND_MALFORMED] = 1'b1;
-          QPS_RSN_OVERFLOW: kind_set[KIND_OVERFLOW] = 1'b1;
           QPS_RSN_UNSUPPORTED: kind_set[KIND_UNSUPPORTED] = 1'b1;
           QPS_RSN_UNEXPECTED_CPL: kind_set[KIND_UNEXPECTED_CPL] = 1'b1;
           QPS_RSN_ACCESS: kind_set[KIND_ACCESS] = 1'b1;
-          QPS_RSN_POISONED: kind_set[KIND_POISONED] = 1'b1;
-          QPS_RSN_CONTAINED, QPS_RSN_PORT_CLOSED, QPS_RSN_ERROR_MSG: ;
           default: ;
         endcase
       end
@@ -526,6 +520,12 @@ module qps_contain_port
       link_gone
   ))
   else $error("qps_contain_port %0d: reopened before the old link was seen down", PORT);
+
+  for (genvar t = 1; t < 4; t++) begin : g_receive_trigger_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trigger_now[t] && !contained |=> contained && trigger_field[t])
+    else $error("qps_contain_port %0d: receive trigger %0d did not latch", PORT, t);
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) accepted <= total)
   else $error("qps_contain_port %0d: more records stored than received", PORT);

@@ -65,6 +65,7 @@ module qps_tb_contain_env
 
   logic rst_n;
   qps_log_rec_t ingress_log[NPORTS];
+  qps_rx_event_t ingress_event[NPORTS];
   qps_log_rec_t egress_log[NPORTS];
   qps_reg_req_t reg_req;
   logic [31:0] reg_rdata;
@@ -98,6 +99,7 @@ module qps_tb_contain_env
   logic rst_n_q;
   logic dut_rst_n;
   qps_log_rec_t ingress_log_q[NPORTS];
+  qps_rx_event_t ingress_event_q[NPORTS];
   qps_log_rec_t egress_log_q[NPORTS];
   qps_reg_req_t reg_req_q;
   logic [NPORTS-1:0] link_up_q;
@@ -118,6 +120,7 @@ module qps_tb_contain_env
     #1;
     rst_n_q = rst_n;
     ingress_log_q = ingress_log;
+    ingress_event_q = ingress_event;
     egress_log_q = egress_log;
     reg_req_q = reg_req;
     link_up_q = link_up;
@@ -152,6 +155,7 @@ module qps_tb_contain_env
       .clk(clk),
       .rst_n(dut_rst_n),
       .ingress_log(ingress_log_q),
+      .ingress_event(ingress_event_q),
       .egress_log(egress_log_q),
       .reg_req(reg_req_q),
       .reg_rdata(reg_rdata),
@@ -197,7 +201,12 @@ module qps_tb_contain_env
   logic         [NPORTS-1:0][7:0] held_error_set;
   logic         [NPORTS-1:0][QPS_STATUS_EVENTS-1:0] expected_status;
   int unsigned                    status_events;
-  int unsigned                    poisoned_drops;
+  int unsigned                    shown;
+  int unsigned                    poisoned_events;
+  int unsigned                    poisoned_unrecorded;
+  int unsigned                    paired_triggers;
+  int unsigned                    late_records;
+  qps_log_rec_t                   waiting        [ NPORTS] [$];
   int unsigned                    read_port;
   logic         [       9:0]      read_dw;
   int unsigned                    egress_aborts  [2];
@@ -225,29 +234,33 @@ module qps_tb_contain_env
     if (condition) passed++;
     else begin
       failed++;
-      if (failed <= MAX_ERRORS) $display("[%s %0d] ERROR: %s", NAME, cycle, text);
+      shown++;
+      if (shown <= MAX_ERRORS) $display("[%s %0d] ERROR: %s", NAME, cycle, text);
     end
+  endtask
+
+  // Start a group of directed cases, which shows its own first errors
+  task automatic begin_group(string text);
+    $display("[%s] %s", NAME, text);
+    shown = 0;
   endtask
 
   function automatic logic [31:0] spec_dw(logic [127:0] hdr, int unsigned i);
     return {hdr[32*i+:8], hdr[32*i+8+:8], hdr[32*i+16+:8], hdr[32*i+24+:8]};
   endfunction
 
-  // Drop record of a poisoned TLP (EP set and Fmt bit 1 set) at access control or routing
-  function automatic bit poisoned_drop(qps_log_rec_t rec);
-    bit poisoned = rec.hdr[22] && rec.hdr[6];
-    return rec.valid && poisoned && rec.reason inside {QPS_RSN_UNSUPPORTED, QPS_RSN_UNEXPECTED_CPL,
-                                                       QPS_RSN_ACCESS, QPS_RSN_ERROR_MSG};
+  // A TLP is poisoned when EP and Fmt bit 1 are set
+  function automatic bit poisoned_header(logic [QPS_HDR_BITS-1:0] hdr);
+    return hdr[22] && hdr[6];
   endfunction
 
+  // Kinds that a record sets. MALFORMED, OVERFLOW and POISONED follow the receive events, which
+  // stand for every TLP of the kind whether or not its record has left the ingress yet.
   function automatic int unsigned kind_of(qps_reason_e reason);
     case (reason)
-      QPS_RSN_MALFORMED, QPS_RSN_TRUNCATED: return 0;
-      QPS_RSN_OVERFLOW: return 1;
       QPS_RSN_UNSUPPORTED: return 2;
       QPS_RSN_UNEXPECTED_CPL: return 3;
       QPS_RSN_ACCESS: return 4;
-      QPS_RSN_POISONED: return 5;
       default: return KINDS;
     endcase
   endfunction
@@ -348,7 +361,9 @@ module qps_tb_contain_env
   task automatic clear_inputs();
     for (int unsigned p = 0; p < NPORTS; p++) begin
       ingress_log[p] <= '0;
+      ingress_event[p] <= '0;
       egress_log[p]  <= '0;
+      waiting[p].delete();
       drain_left[p] = 0;
       link_delay[p] = 0;
       pulse[p] = 1'b0;
@@ -439,21 +454,11 @@ module qps_tb_contain_env
     read_port = rport;
     read_dw = reg_req_q.reg_dw;
 
-    // Decode triggers from this cycle's records
-    event_poison = '0;
-    event_overflow = '0;
-    event_malformed = '0;
-    for (int unsigned i = 0; i < RECORDS; i++) begin
-      qps_log_rec_t rec = (i < NPORTS) ? ingress_log_q[i] : egress_log_q[i-NPORTS];
-      int unsigned  log_port = record_log_port(i, rec);
-      if (rec.valid && log_port < NPORTS && log_port != 0) begin
-        if (rec.reason == QPS_RSN_POISONED && rec.hdr[7:5] inside {3'b010, 3'b011} &&
-            rec.hdr[4:0] == 5'b00000)
-          event_poison[log_port] = 1'b1;
-        if (rec.reason == QPS_RSN_OVERFLOW) event_overflow[log_port] = 1'b1;
-        if (rec.reason inside {QPS_RSN_MALFORMED, QPS_RSN_TRUNCATED})
-          event_malformed[log_port] = 1'b1;
-      end
+    // Take triggers from this cycle's receive events
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      event_poison[p] = ingress_event_q[p].poison_drop;
+      event_overflow[p] = ingress_event_q[p].overflow;
+      event_malformed[p] = ingress_event_q[p].malformed;
     end
 
     for (int unsigned p = 0; p < NPORTS; p++) begin
@@ -622,14 +627,17 @@ module qps_tb_contain_env
       end
       if (p != 0 && system_error_rx_q[p]) expected_status[p][QPS_EV_SEC_SYSTEM_ERROR] = 1'b1;
 
-      // A poisoned TLP sets POISONED and Detected Parity Error also when rule 7 drops it
-      if (poisoned_drop(ingress_log_q[p])) begin
-        held_error_set[p][5] = 1'b1;
-        poisoned_drops++;
-      end
-      if ((ingress_log_q[p].valid && ingress_log_q[p].reason == QPS_RSN_POISONED) ||
-          poisoned_drop(ingress_log_q[p]))
+      // Receive events set their kinds in the bridge of the receiving port, and a poisoned TLP
+      // sets Detected Parity Error there, with or without a record
+      held_error_set[p][0] = ingress_event_q[p].malformed;
+      held_error_set[p][1] = ingress_event_q[p].overflow;
+      held_error_set[p][5] = ingress_event_q[p].poisoned;
+      if (ingress_event_q[p].poisoned) begin
         expected_status[p][(p == 0) ? QPS_EV_PARITY : QPS_EV_SEC_PARITY] = 1'b1;
+        poisoned_events++;
+      end
+      if (ingress_event_q[p].poison_drop && ingress_event_q[p].malformed) paired_triggers++;
+      if (ingress_event_q[p].overflow && ingress_event_q[p].malformed) paired_triggers++;
     end
 
     // An egress answers for its own closed port, and only a taken CA counts
@@ -675,10 +683,13 @@ module qps_tb_contain_env
           system_error_sent[p] == (msg_req.valid && msg_req_ready_q && msg_req.port == p &&
                                      msg_req.kind != QPS_MSG_ERR_COR),
           "system_error_sent");
-      for (int unsigned k = 0; k < KINDS; k++)
-      if (bridges[p].pending[k])
-        check(cycle - bridges[p].pending_since[k] < MSG_BOUND, $sformatf(
-              "message of port %0d kind %0d never sent", p, k));
+      // Report a missing message once, then stop waiting for it
+      for (int unsigned k = 0; k < KINDS; k++) begin
+        if (bridges[p].pending[k] && cycle - bridges[p].pending_since[k] >= MSG_BOUND) begin
+          check(1'b0, $sformatf("message of port %0d kind %0d never sent", p, k));
+          bridges[p].pending[k] = 1'b0;
+        end
+      end
     end
     prev_msg_valid = msg_req.valid;
     prev_msg_taken = msg_req.valid && msg_req_ready_q;
@@ -696,21 +707,11 @@ module qps_tb_contain_env
     if ($urandom_range(0, 1) != 0) b0 = ($urandom_range(0, 1) != 0) ? 8'h40 : 8'h60;
     rec.hdr[7:0] = b0;
     if (producer < NPORTS) begin
-      rec.port = QPS_PORT_W'(producer);
-      if (calm && pick < 8) pick = 50;
-      if (pick < 3) rec.reason = QPS_RSN_MALFORMED;
-      else if (pick < 5) rec.reason = QPS_RSN_OVERFLOW;
-      else if (pick < 8) rec.reason = QPS_RSN_TRUNCATED;
-      else if (pick < 30) rec.reason = QPS_RSN_POISONED;
-      else rec.reason = qps_reason_e'($urandom_range(2, 9));
-      if (calm && rec.reason inside {QPS_RSN_MALFORMED, QPS_RSN_OVERFLOW, QPS_RSN_TRUNCATED})
-        rec.reason = QPS_RSN_CONTAINED;
-
       // An ingress writes a PORT_CLOSED record for a TLP that a closed egress abandoned
-      if (rec.reason == QPS_RSN_PORT_CLOSED) begin
-        rec.closed_valid = 1'b1;
-        rec.closed_port = QPS_PORT_W'((producer + $urandom_range(1, NPORTS - 1)) % NPORTS);
-      end
+      rec.port = QPS_PORT_W'(producer);
+      rec.reason = QPS_RSN_PORT_CLOSED;
+      rec.closed_valid = 1'b1;
+      rec.closed_port = QPS_PORT_W'((producer + $urandom_range(1, NPORTS - 1)) % NPORTS);
     end else begin
       if (pick < 60) begin
         rec.reason = QPS_RSN_PORT_CLOSED;
@@ -724,13 +725,80 @@ module qps_tb_contain_env
     return rec;
   endfunction
 
+  // One TLP of ingress p that ends its receive checks in this cycle. Add its events and queue
+  // its record, if it gets one.
+  task automatic random_ending(int unsigned p, bit calm, inout qps_rx_event_t rx_event,
+                               inout qps_log_rec_t records[$]);
+    qps_log_rec_t rec = '0;
+    int unsigned pick = $urandom_range(0, 99);
+    bit armed = p != 0 && bridges[p].ctl[1] && bridges[p].ctl[8];
+    logic [7:0] b0;
+    rec.valid = 1'b1;
+    rec.port = QPS_PORT_W'(p);
+    for (int unsigned i = 0; i < 4; i++) rec.hdr[32*i+:32] = $urandom;
+    b0 = 8'($urandom);
+    b0[7] = 1'b0;
+    if ($urandom_range(0, 1) != 0) b0 = ($urandom_range(0, 1) != 0) ? 8'h40 : 8'h60;
+    rec.hdr[7:0] = b0;
+
+    if (calm && pick < 8) pick = 50;
+    if (pick < 3) rec.reason = QPS_RSN_MALFORMED;
+    else if (pick < 5) rec.reason = QPS_RSN_OVERFLOW;
+    else if (pick < 8) rec.reason = QPS_RSN_TRUNCATED;
+    else if (pick < 30) rec.reason = QPS_RSN_POISONED;
+    else if (pick < 40) rec.valid = 1'b0;
+    else begin
+      case ($urandom_range(0, 4))
+        0: rec.reason = QPS_RSN_UNSUPPORTED;
+        1: rec.reason = QPS_RSN_UNEXPECTED_CPL;
+        2: rec.reason = QPS_RSN_ACCESS;
+        3: rec.reason = QPS_RSN_CONTAINED;
+        default: rec.reason = QPS_RSN_ERROR_MSG;
+      endcase
+    end
+
+    // Set the events of the outcome
+    if (!rec.valid) begin
+      // Consumed without a record, as a local message
+      rx_event.poisoned |= poisoned_header(rec.hdr);
+      if (poisoned_header(rec.hdr)) poisoned_unrecorded++;
+    end else begin
+      case (rec.reason)
+        QPS_RSN_MALFORMED, QPS_RSN_TRUNCATED: rx_event.malformed = 1'b1;
+        QPS_RSN_OVERFLOW: rx_event.overflow = 1'b1;
+        QPS_RSN_POISONED: begin
+          rec.hdr[6] = 1'b1;
+          rec.hdr[22] = 1'b1;
+          rx_event.poisoned = 1'b1;
+          if (armed && rec.hdr[4:0] == 5'b00000) rx_event.poison_drop = 1'b1;
+        end
+        QPS_RSN_CONTAINED: ;
+        default: rx_event.poisoned |= poisoned_header(rec.hdr);
+      endcase
+      records.push_back(rec);
+    end
+  endtask
+
   task automatic drive_next(bit calm);
     qps_reg_req_t req = '0;
     int unsigned  record_rate = calm ? 40 : 6;
 
-    // Records
+    // Receive outcomes of the ingresses. Two TLPs can end in one cycle when the ingress has no
+    // record waiting, and the ingress then sends one record and holds the other for a cycle.
     for (int unsigned p = 0; p < NPORTS; p++) begin
-      ingress_log[p] <= ($urandom_range(0, record_rate) == 0) ? random_record(p, calm) : '0;
+      qps_rx_event_t rx_event = '0;
+      qps_log_rec_t records[$] = waiting[p];
+      int unsigned endings = 0;
+      if ($urandom_range(0, record_rate) == 0)
+        endings = (waiting[p].size() == 0 && $urandom_range(0, 5) == 0) ? 2 : 1;
+      repeat (endings) random_ending(p, calm, rx_event, records);
+      if (records.size() == 0 && $urandom_range(0, 8 * record_rate) == 0)
+        records.push_back(random_record(p, calm));
+      if (waiting[p].size() != 0) late_records++;
+      else if (records.size() == 2 && $urandom_range(0, 1) != 0) records.reverse();
+      ingress_event[p] <= rx_event;
+      ingress_log[p] <= (records.size() != 0) ? records.pop_front() : '0;
+      waiting[p] = records;
       egress_log[p] <= ($urandom_range(0, record_rate) == 0) ? random_record(NPORTS + p, calm) : '0;
       recent_records[p] = 0;
     end
@@ -871,7 +939,7 @@ module qps_tb_contain_env
     int unsigned waited;
     bit closed_at_consume;
 
-    $display("[%s] Assert_INTx held across a surprise link-down of port %0d", NAME, port);
+    begin_group($sformatf("Assert_INTx held across a surprise link-down of port %0d", port));
     rst_n <= 1'b0;
     clear_inputs();
     for (int unsigned p = 0; p < NPORTS; p++) report_enable[p] <= '0;
@@ -965,6 +1033,7 @@ module qps_tb_contain_env
     model_cycle();
     for (int unsigned p = 0; p < NPORTS; p++) begin
       ingress_log[p] <= '0;
+      ingress_event[p] <= '0;
       egress_log[p] <= '0;
       answer_req[p] <= '0;
       egress_answer[p] <= '0;
@@ -1032,13 +1101,14 @@ module qps_tb_contain_env
   // also when routing names another bridge as completer
   task automatic answer_bridge_cases();
     logic [7:0] expected[NPORTS];
-    $display("[%s] error kinds of UR and CA answers", NAME);
+    begin_group("error kinds of UR and CA answers");
 
     // Poisoned Type 1 write to bridge 1, received on port 0
     quiet_cycle();
     answer_req[0] <= '{valid: 1'b1, status: QPS_CPL_UR, bridge: QPS_PORT_W'(1), default: '0};
     ingress_log[0] <= '{valid: 1'b1, port: '0, reason: QPS_RSN_POISONED, hdr: header(8'h45, 1'b1),
                         default: '0};
+    ingress_event[0] <= '{poisoned: 1'b1, default: 1'b0};
     expected = '{default: '0};
     expected[0] = 8'h24;
     read_and_clear_errors("poisoned Type 1 write to bridge 1", expected);
@@ -1062,13 +1132,20 @@ module qps_tb_contain_env
     end
   endtask
 
-  // Directed drop record and the error kinds it must set
+  // Directed drop record, the receive events of its TLP and the error kinds it must set
   typedef struct {
-    string       name;
-    qps_reason_e reason;
-    logic [7:0]  byte0;
-    logic [7:0]  kinds;
+    string         name;
+    qps_reason_e   reason;
+    logic [7:0]    byte0;
+    qps_rx_event_t rx_event;
+    logic [7:0]    kinds;
   } drop_case_t;
+
+  // Receive events of the directed cases
+  localparam qps_rx_event_t EV_NONE = '0;
+  localparam qps_rx_event_t EV_POISONED = '{poisoned: 1'b1, default: 1'b0};
+  localparam qps_rx_event_t EV_MALFORMED = '{malformed: 1'b1, default: 1'b0};
+  localparam qps_rx_event_t EV_OVERFLOW = '{overflow: 1'b1, default: 1'b0};
 
   // A poisoned TLP dropped by access control or routing sets POISONED and Detected Parity Error
   // in the bridge of its port. Drops by earlier rules and closed-port discards do not, and
@@ -1076,20 +1153,22 @@ module qps_tb_contain_env
   task automatic poisoned_drop_cases();
     drop_case_t cases[$];
     logic [7:0] expected[NPORTS];
-    $display("[%s] poisoned TLPs dropped after the receive checks", NAME);
+    begin_group("poisoned TLPs dropped after the receive checks");
 
-    cases.push_back('{"4-dword memory write, unsupported", QPS_RSN_UNSUPPORTED, 8'h60, 8'h24});
-    cases.push_back('{"CplD to no port", QPS_RSN_UNEXPECTED_CPL, 8'h4A, 8'h28});
-    cases.push_back('{"ERR_NONFATAL MsgD without SERR#", QPS_RSN_ERROR_MSG, 8'h70, 8'h20});
-    cases.push_back('{"peer memory write", QPS_RSN_ACCESS, 8'h60, 8'h30});
-    cases.push_back('{"memory read, unsupported", QPS_RSN_UNSUPPORTED, 8'h20, 8'h04});
-    cases.push_back('{"Cpl to no port", QPS_RSN_UNEXPECTED_CPL, 8'h0A, 8'h08});
-    cases.push_back('{"ERR_NONFATAL Msg without SERR#", QPS_RSN_ERROR_MSG, 8'h30, 8'h00});
-    cases.push_back('{"malformed memory write", QPS_RSN_MALFORMED, 8'h60, 8'h01});
-    cases.push_back('{"overflowing memory write", QPS_RSN_OVERFLOW, 8'h60, 8'h02});
-    cases.push_back('{"truncated memory write", QPS_RSN_TRUNCATED, 8'h60, 8'h01});
-    cases.push_back('{"contained memory write", QPS_RSN_CONTAINED, 8'h60, 8'h00});
-    cases.push_back('{"armed poisoned write", QPS_RSN_POISONED, 8'h60, 8'h20});
+    cases.push_back('{"4-dword memory write, unsupported", QPS_RSN_UNSUPPORTED, 8'h60, EV_POISONED,
+                      8'h24});
+    cases.push_back('{"CplD to no port", QPS_RSN_UNEXPECTED_CPL, 8'h4A, EV_POISONED, 8'h28});
+    cases.push_back('{"ERR_NONFATAL MsgD without SERR#", QPS_RSN_ERROR_MSG, 8'h70, EV_POISONED,
+                      8'h20});
+    cases.push_back('{"peer memory write", QPS_RSN_ACCESS, 8'h60, EV_POISONED, 8'h30});
+    cases.push_back('{"memory read, unsupported", QPS_RSN_UNSUPPORTED, 8'h20, EV_NONE, 8'h04});
+    cases.push_back('{"Cpl to no port", QPS_RSN_UNEXPECTED_CPL, 8'h0A, EV_NONE, 8'h08});
+    cases.push_back('{"ERR_NONFATAL Msg without SERR#", QPS_RSN_ERROR_MSG, 8'h30, EV_NONE, 8'h00});
+    cases.push_back('{"malformed memory write", QPS_RSN_MALFORMED, 8'h60, EV_MALFORMED, 8'h01});
+    cases.push_back('{"overflowing memory write", QPS_RSN_OVERFLOW, 8'h60, EV_OVERFLOW, 8'h02});
+    cases.push_back('{"truncated memory write", QPS_RSN_TRUNCATED, 8'h60, EV_MALFORMED, 8'h01});
+    cases.push_back('{"contained memory write", QPS_RSN_CONTAINED, 8'h60, EV_NONE, 8'h00});
+    cases.push_back('{"forwarded poisoned write", QPS_RSN_POISONED, 8'h60, EV_POISONED, 8'h20});
 
     // Keep the ports open through the malformed and overflow records
     for (int unsigned k = 1; k < NPORTS; k++) register_access(k, 1'b1, R_CTN_CTL, 32'h200);
@@ -1100,6 +1179,7 @@ module qps_tb_contain_env
         quiet_cycle();
         ingress_log[p] <= '{valid: 1'b1, port: QPS_PORT_W'(p), reason: cases[c].reason,
                             hdr: header(cases[c].byte0, 1'b1), default: '0};
+        ingress_event[p] <= cases[c].rx_event;
         expected = '{default: '0};
         expected[p] = cases[c].kinds;
         read_and_clear_errors($sformatf("%s on port %0d", cases[c].name, p), expected);
@@ -1122,11 +1202,158 @@ module qps_tb_contain_env
     end
   endtask
 
+  // Read one register through the model's checked path and return the value
+  task automatic read_register(int unsigned port, logic [9:0] reg_dw, output logic [31:0] value);
+    register_access(port, 1'b0, reg_dw, '0);
+    quiet_cycle();
+    quiet_cycle();
+    value = reg_rdata;
+  endtask
+
+  // A poisoned message that the switch consumes has no record and still sets POISONED, Detected
+  // Parity Error, the Device Status bit and the message of its severity in its own bridge
+  task automatic consumed_poison_cases();
+    logic [7:0] expected[NPORTS];
+    begin_group("consumed poisoned messages without a record");
+    for (int unsigned p = 0; p < NPORTS; p++) begin
+      int unsigned parity_bit = (p == 0) ? QPS_EV_PARITY : QPS_EV_SEC_PARITY;
+      logic [1:0] severity;
+      qps_msg_kind_e message;
+      int unsigned parity_seen = 0;
+      int unsigned detected_seen = 0;
+      int unsigned messages_seen = 0;
+      int unsigned other_messages = 0;
+      logic [31:0] count_before;
+      logic [31:0] count_after;
+      logic [31:0] records;
+
+      // Make POISONED fatal on the downstream ports
+      if (p != 0) register_access(p, 1'b1, R_ERR_SEV, 32'h0000_691A);
+      read_register(p, R_LOG_CTL, count_before);
+      severity = bridges[p].severity[11:10];
+      message = (severity == 0) ? QPS_MSG_ERR_COR :
+          (severity == 1) ? QPS_MSG_ERR_NONFATAL : QPS_MSG_ERR_FATAL;
+
+      ingress_event[p] <= EV_POISONED;
+      repeat (30) begin
+        quiet_cycle();
+        if (status_event[p][parity_bit]) parity_seen++;
+        if (error_detected[p][(severity > 2) ? 2 : severity]) detected_seen++;
+        if (msg_req.valid && msg_req_ready_q && msg_req.port == QPS_PORT_W'(p)) begin
+          if (msg_req.kind == message) messages_seen++;
+          else other_messages++;
+        end
+      end
+      check(parity_seen == 1, $sformatf(
+            "consumed poisoned message on port %0d: Detected Parity Error %0d times", p,
+            parity_seen));
+      check(detected_seen == 1, $sformatf(
+            "consumed poisoned message on port %0d: Device Status of severity %0d %0d times", p,
+            severity, detected_seen));
+      check(messages_seen == 1 && other_messages == 0, $sformatf(
+            "consumed poisoned message on port %0d: %0d %s and %0d other messages", p,
+            messages_seen, message.name(), other_messages));
+
+      // Check that no record reached the log or its counters, cleared by the last case
+      read_register(p, R_LOG_CTL, count_after);
+      check(count_after == count_before, $sformatf(
+            "consumed poisoned message on port %0d: log count went from %0d to %0d", p,
+            count_before, count_after));
+      for (int unsigned r = 0; r < QPS_REASONS; r++) begin
+        read_register(p, R_REASON0 + 10'(r), records);
+        check(records == 0, $sformatf(
+              "consumed poisoned message on port %0d: %0d records of reason %0d", p, records, r));
+      end
+      expected = '{default: '0};
+      expected[p] = 8'h20;
+      read_and_clear_errors($sformatf("consumed poisoned message on port %0d", p), expected);
+      if (p != 0) register_access(p, 1'b1, R_ERR_SEV, 32'h0000_651A);
+    end
+  endtask
+
+  // Release a contained port and wait for it to open again on a new link
+  task automatic release_and_reopen(int unsigned port);
+    int unsigned waited = 0;
+    register_access(port, 1'b1, R_CTN_STS, 32'h1);
+    quiet_cycle();
+    while (!port_open[port] && waited < 200) begin
+      quiet_cycle();
+      waited++;
+    end
+    check(port_open[port], $sformatf("port %0d did not reopen after its release", port));
+  endtask
+
+  // Receive triggers of one port that end in one cycle latch together in the next cycle, from
+  // their events, while the ingress holds the second record for a cycle
+  typedef struct {
+    string         name;
+    logic [31:0]   control;
+    qps_rx_event_t rx_event;
+    qps_reason_e   first;
+    logic [7:0]    first_byte0;
+    qps_reason_e   second;
+    logic [7:0]    second_byte0;
+    logic [4:0]    trigger;
+    logic [7:0]    kinds;
+  } trigger_case_t;
+
+  task automatic trigger_pair_cases();
+    trigger_case_t cases[$];
+    logic [7:0] expected[NPORTS];
+    begin_group("receive triggers that end in one cycle");
+
+    // Trigger bits in the order of QPS_CTN_CTL: surprise, poisoned, overflow, malformed, stall
+    cases.push_back('{"malformed and overflow", 32'h21F, '{overflow: 1'b1, malformed: 1'b1,
+                      default: 1'b0}, QPS_RSN_MALFORMED, 8'h60, QPS_RSN_OVERFLOW, 8'h20,
+                      5'b01100, 8'h03});
+    cases.push_back('{"truncated and armed poisoned write", 32'h31F, '{poisoned: 1'b1,
+                      poison_drop: 1'b1, malformed: 1'b1, default: 1'b0}, QPS_RSN_TRUNCATED,
+                      8'h40, QPS_RSN_POISONED, 8'h60, 5'b01010, 8'h21});
+    cases.push_back('{"overflow behind a held record", 32'h21F, EV_OVERFLOW, QPS_RSN_UNSUPPORTED,
+                      8'h20, QPS_RSN_OVERFLOW, 8'h60, 5'b00100, 8'h06});
+
+    for (int unsigned k = 1; k < NPORTS; k++) begin
+      foreach (cases[c]) begin
+        logic [31:0] value;
+        register_access(k, 1'b1, R_CTN_CTL, cases[c].control);
+        quiet_cycles(3);
+        check(port_open[k] && !contain_drop[k], $sformatf("%s on port %0d: port not open",
+                                                          cases[c].name, k));
+
+        // Send the first record with the events and the second a cycle later
+        ingress_event[k] <= cases[c].rx_event;
+        ingress_log[k] <= '{valid: 1'b1, port: QPS_PORT_W'(k), reason: cases[c].first,
+                            hdr: header(cases[c].first_byte0, 1'b0), default: '0};
+        quiet_cycle();
+        check(!contain_drop[k], $sformatf("%s on port %0d: contained before its trigger",
+                                          cases[c].name, k));
+        ingress_log[k] <= '{valid: 1'b1, port: QPS_PORT_W'(k), reason: cases[c].second,
+                            hdr: header(cases[c].second_byte0, cases[c].rx_event.poisoned),
+                            default: '0};
+        quiet_cycle();
+        check(contain_drop[k], $sformatf(
+              "%s on port %0d: not contained in the cycle after the events", cases[c].name, k));
+
+        // Read TRIGGER with CONTAINED and CLOSED, leaving HOLDING out
+        read_register(k, R_CTN_STS, value);
+        check((value & ~32'h200) == (32'h101 | {26'b0, cases[c].trigger, 1'b0}), $sformatf(
+              "%s on port %0d: QPS_CTN_STS %h, expected TRIGGER %b", cases[c].name, k, value,
+              cases[c].trigger));
+        release_and_reopen(k);
+        expected = '{default: '0};
+        expected[k] = cases[c].kinds;
+        read_and_clear_errors($sformatf("%s on port %0d", cases[c].name, k), expected);
+      end
+    end
+    for (int unsigned k = 1; k < NPORTS; k++) register_access(k, 1'b1, R_CTN_CTL, 32'h200);
+    quiet_cycles(4);
+  endtask
+
   // Directed cases on the model, after a reset
   task automatic directed_cases();
     int unsigned waited;
     logic [7:0] expected[NPORTS];
-    $display("[%s] directed error cases", NAME);
+    begin_group("directed error cases");
     rst_n <= 1'b0;
     clear_inputs();
     repeat (3) @(negedge clk);
@@ -1147,6 +1374,8 @@ module qps_tb_contain_env
 
     answer_bridge_cases();
     poisoned_drop_cases();
+    consumed_poison_cases();
+    trigger_pair_cases();
     quiet_cycles(MSG_BOUND);
     for (int unsigned p = 0; p < NPORTS; p++)
       for (int unsigned k = 0; k < KINDS; k++)
@@ -1170,6 +1399,7 @@ module qps_tb_contain_env
     done = 1'b0;
     passed = 0;
     failed = 0;
+    shown = 0;
     containments = 0;
     releases = 0;
     surprises = 0;
@@ -1179,7 +1409,10 @@ module qps_tb_contain_env
     messages = 0;
     full_seen = 0;
     status_events = 0;
-    poisoned_drops = 0;
+    poisoned_events = 0;
+    poisoned_unrecorded = 0;
+    paired_triggers = 0;
+    late_records = 0;
     egress_aborts = '{0, 0};
     prev_link0 = 1'b0;
     cycle = 0;
@@ -1237,8 +1470,13 @@ module qps_tb_contain_env
              containments, releases, surprises, messages);
     $display("[%s] %0d surprise link-downs at a containment latch, %0d stalls after a link-down, %0d stalls of a contained port",
              NAME, surprises_at_close, stalls_after_fall, stalls_when_contained);
-    check(poisoned_drops > 0, "no poisoned drop in random traffic");
-    $display("[%s] %0d poisoned drops after the receive checks", NAME, poisoned_drops);
+    check(poisoned_unrecorded > 0 && paired_triggers > 0 && late_records > 0, $sformatf(
+          "%0d poisoned TLPs without a record, %0d trigger pairs in one cycle, %0d held records",
+          poisoned_unrecorded, paired_triggers, late_records));
+    $display("[%s] %0d poisoned events, %0d of them without a record", NAME, poisoned_events,
+             poisoned_unrecorded);
+    $display("[%s] %0d trigger pairs in one cycle, %0d records held behind their cycle", NAME,
+             paired_triggers, late_records);
     directed_cases();
     held_message_case();
     done = 1'b1;
