@@ -224,29 +224,13 @@ to the log of ``closed_port`` when ``closed_valid`` is set. An ingress sets
 them when it writes the record of a TLP that a closing egress abandoned
 before its tail.
 
-Receive events
-~~~~~~~~~~~~~~
+Receive triggers and error kinds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every ingress also drives ``rx_event`` (``qps_rx_event_t``) to the
-containment unit. The bits are registered and come in the cycle in which the
-ingress would send the TLP's record if no record were waiting. Each bit
-stands for every TLP of its kind that ends its receive checks in that cycle,
-so two TLPs that end together both show, with or without a record.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Bit
-     - TLPs that end in the cycle
-   * - ``poisoned``
-     - A poisoned TLP reached rule 6, also one consumed without a record
-   * - ``poison_drop``
-     - Rule 6 dropped a poisoned posted write on an armed port
-   * - ``overflow``
-     - Dropped as OVERFLOW
-   * - ``malformed``
-     - Dropped as MALFORMED or TRUNCATED
+Every ingress also drives ``rx_event`` (see Receive events under Ingress),
+whose bits stand for every TLP of their kind that ends its receive checks in
+the cycle, with or without a record. They come in the cycle in which the
+TLP's record would arrive if no record were waiting.
 
 The containment triggers of downstream port k are ``poison_drop``,
 ``overflow`` and ``malformed`` of ingress k, gated by the enables in
