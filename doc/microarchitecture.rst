@@ -567,8 +567,8 @@ port is contained, where it sets only the error status.
      - Cut by the gap limit
      - TRUNCATED
    * - 4
-     - A sop that fails the open TLP, Fmt and Type, then credits, then length
-       and the other header checks
+     - A sop that fails the open TLP or an eop dwords field out of range, Fmt
+       and Type, then credits, then length and the other header checks
      - MALFORMED, OVERFLOW or MALFORMED
    * - 5
      - Caught in flight
@@ -579,6 +579,19 @@ port is contained, where it sets only the error status.
    * - 7
      - Routing drop, or forwarded, answered or consumed
      - As routing decides
+
+Eop dwords field
+~~~~~~~~~~~~~~~~
+
+Stage 0 checks the dwords field of every received eop beat that is not
+nullified. A field of 0 or above W/32 marks the beat with ``dwords_bad``, and
+at its tail the TLP ends as MALFORMED ahead of the other checks of rule 4. A
+TLP that has been forwarded cut-through gets a malformed tail, which the
+egress ends with a nullified eop beat. Stage 0 also clamps the field to W/32,
+so the dword count of stage 2 and the packer never see more dwords than one
+beat holds. A field of 0 is passed on unchanged, so dword 0 of a one-beat TLP
+with that field reads as 0. The eop beats that stage 0 makes up itself when
+``link_up`` falls or the gap limit fires are not checked.
 
 Sop inside an open TLP
 ~~~~~~~~~~~~~~~~~~~~~~

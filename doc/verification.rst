@@ -503,6 +503,24 @@ posted credits are nearly full. Its model expects one record per failed TLP
 six cycles after the failing sop, the credits back and the new TLP
 delivered.
 
+Eop dwords field
+----------------
+
+The ingress unit testbench ends eop beats with a dwords field of 0 or of
+W/32 + 1 on each of its ports. The cases are an empty eop beat after a TLP of
+whole beats and an eop beat that carries W/32 dwords of a TLP one dword
+longer, both on one-beat and on longer TLPs, a field of 31, a TLP beyond the
+header credits of its class with either field, and nullified eops with either
+field. A one-beat TLP with a field of 0 is expected as a 3-dword MRd of
+Length 0, because dword 0 reads as 0. Every case is followed by a good TLP and
+runs in three rounds: forwarded with prompt egress readers, routed at random,
+and with the malformed trigger enabled on a drive port. The model expects
+exactly one MALFORMED record six cycles after every such eop that is not
+nullified, never OVERFLOW, a malformed tail at every egress that read the TLP,
+the credits back and the next TLP delivered. A nullified eop must leave no
+record and take no credit. The run fails unless at least one of these TLPs was
+read at an egress before its eop.
+
 Nullified TLPs and spare entries
 --------------------------------
 

@@ -99,6 +99,7 @@ module qps_ingress
     logic                    nullify;
     logic                    cut;
     logic                    length_bad;
+    logic                    dwords_bad;
     logic                    fail_open;
     logic                    fail_cut;
     logic [QPS_DWORDS_W-1:0] dwords;
@@ -339,7 +340,7 @@ module qps_ingress
     verdict_reason = QPS_RSN_MALFORMED;
     if (tlp5.info.contained) verdict_reason = QPS_RSN_CONTAINED;
     else if (s5.cut) verdict_reason = QPS_RSN_TRUNCATED;
-    else if (tlp5.info.type_bad) verdict_reason = QPS_RSN_MALFORMED;
+    else if (s5.dwords_bad || tlp5.info.type_bad) verdict_reason = QPS_RSN_MALFORMED;
     else if (tlp5.info.overflow) verdict_reason = QPS_RSN_OVERFLOW;
     else if (s5.length_bad || tlp5.info.malformed) verdict_reason = QPS_RSN_MALFORMED;
     else if (caught_now) verdict_reason = QPS_RSN_CONTAINED;

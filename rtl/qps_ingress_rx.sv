@@ -130,6 +130,16 @@ module qps_ingress_rx
   logic s0_contained;
   logic [INDEX_W-1:0] s0_index;
 
+  // Check the eop dwords field, and clamp it so that the dword count and the packer stay within
+  // the beat. The beats made up below for a link-down or a cut carry no mark.
+  logic dwords_bad;
+  logic [QPS_DWORDS_W-1:0] dwords_in;
+
+  always_comb begin
+    dwords_bad = rx_eop && !rx_nullify && (rx_dwords == '0 || rx_dwords > QPS_DWORDS_W'(BEAT_DW));
+    dwords_in  = (rx_dwords > QPS_DWORDS_W'(BEAT_DW)) ? QPS_DWORDS_W'(BEAT_DW) : rx_dwords;
+  end
+
   // A TLP already open keeps its beats after fc_valid falls, because its outcome depends on how
   // it ends. Only a sop needs fc_valid. A sop taken while a TLP is open also ends that TLP, and
   // the sop beat carries that end down the stages, so the two need only one beat slot.
@@ -137,7 +147,7 @@ module qps_ingress_rx
     accept = rx_valid && fc_valid;
     take = rx_valid && (fc_valid || in_tlp || discard);
     s0 = '0;
-    s0.dwords = rx_dwords;
+    s0.dwords = dwords_in;
     s0_contained = contain_drop || closing;
     s0_index = rx_sop ? '0 : index;
     if (accept && rx_sop) begin
@@ -145,6 +155,7 @@ module qps_ingress_rx
       s0.sop = 1'b1;
       s0.eop = rx_eop;
       s0.nullify = rx_eop && rx_nullify;
+      s0.dwords_bad = dwords_bad;
       s0.fail_open = in_tlp;
       s0.fail_cut = in_tlp && 32'(gap) == CFG.rx_gap_limit;
     end else if (in_tlp) begin
@@ -157,6 +168,7 @@ module qps_ingress_rx
         s0.valid = 1'b1;
         s0.eop = rx_eop;
         s0.nullify = rx_eop && rx_nullify;
+        s0.dwords_bad = dwords_bad;
         if (!rx_eop) s0.dwords = QPS_DWORDS_W'(BEAT_DW);
       end else if (32'(gap) == CFG.rx_gap_limit) begin
         s0.valid = 1'b1;
@@ -413,6 +425,13 @@ module qps_ingress_rx
   else $error("qps_ingress_rx: beat outside a TLP");
   assert property (@(posedge clk) disable iff (!rst_n) rx_nullify |-> !rx_valid || rx_eop)
   else $error("qps_ingress_rx: nullify without eop");
+
+  // Later stages see at most one beat of dwords, and only a received eop fails the field check
+  assert property (@(posedge clk) disable iff (!rst_n) s1.valid |-> 32'(s1.dwords) <= BEAT_DW)
+  else $error("qps_ingress_rx: dwords field past the beat");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s1.valid && s1.dwords_bad) |-> s1.eop && !s1.nullify && !s1.cut)
+  else $error("qps_ingress_rx: dwords check on a beat that is no received eop");
 
   // A sop that fails a TLP follows a beat of that TLP or nothing in every stage
   assert property (@(posedge clk) disable iff (!rst_n)

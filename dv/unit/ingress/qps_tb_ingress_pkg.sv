@@ -28,6 +28,8 @@ package qps_tb_ingress_pkg;
     bit len_bad;
     bit truncate;
     bit overflow;
+    int eop_dwords = -1;
+    bit empty_eop;
 
     // Events put in by a directed case, at a beat index (-1 for none)
     int trigger_beat = -1;
@@ -44,6 +46,7 @@ package qps_tb_ingress_pkg;
     bit cut;
     bit link_cut;
     bit failed;
+    bit dwords_bad;
     bit end_nullified;
     bit sent_done;
     bit settled;
@@ -51,6 +54,7 @@ package qps_tb_ingress_pkg;
     // Routing
     qps_route_rsp_t rsp;
     bit routed;
+    bit read_open;
 
     // Outcome
     bit resolved;
@@ -564,6 +568,30 @@ package qps_tb_ingress_pkg;
       return null;
     endfunction
 
+    // Send a one-beat TLP with an eop dwords field of 0. Dword 0 then reads as 0, so the TLP is
+    // received as a 3-dword MRd of Length 0, which takes one non-posted header credit and fails
+    // the byte-enable check as well. The bits of header dwords 1 to 3 are undefined in such a
+    // beat, and the partner sends them as 0 so that the logged header is known.
+    function void empty_one_beat(tlp_c t);
+      for (int i = 4; i < 16 && i < t.bytes.size(); i++) t.bytes[i] = 8'h00;
+      t.eop_dwords = 0;
+      t.hdr = '0;
+      t.hdr_dw = 3;
+      t.payload_dw = 0;
+      t.cls = QPS_CLS_NP;
+      t.credits = 0;
+      t.lines = 0;
+      t.has_data = 1'b0;
+      t.poisoned = 1'b0;
+      t.digest = 1'b0;
+      t.hdr_bad = 1'b1;
+      t.is_cfg = 1'b0;
+      t.is_cfg1 = 1'b0;
+      t.cfg_io_write = 1'b0;
+      t.is_np_request = 1'b1;
+      t.is_msg = 1'b0;
+    endfunction
+
     // A memory write that stalls past the gap limit if it spans more than one beat
     function tlp_c stalled_write();
       tlp_c t;
@@ -627,7 +655,7 @@ package qps_tb_ingress_pkg;
       dropped = 1'b1;
       if (t.contained_sop) rec.reason = QPS_RSN_CONTAINED;
       else if (t.cut) rec.reason = QPS_RSN_TRUNCATED;
-      else if (t.failed) rec.reason = QPS_RSN_MALFORMED;
+      else if (t.failed || t.dwords_bad) rec.reason = QPS_RSN_MALFORMED;
       else if (t.hdr_bad) rec.reason = QPS_RSN_MALFORMED;
       else if (t.overflow) rec.reason = QPS_RSN_OVERFLOW;
       else if (t.len_bad) rec.reason = QPS_RSN_MALFORMED;
@@ -639,8 +667,8 @@ package qps_tb_ingress_pkg;
       // copy nullified.
       t.any_bad_tail = t.caught && !t.end_nullified;
       if (t.end_nullified || t.failed) t.tail = QPS_TAIL_NULLIFIED;
-      else if (t.cut || (t.caught && !t.len_bad)) t.tail = QPS_TAIL_BAD;
-      else if (t.len_bad) t.tail = QPS_TAIL_MALFORMED;
+      else if (t.cut || (t.caught && !t.len_bad && !t.dwords_bad)) t.tail = QPS_TAIL_BAD;
+      else if (t.len_bad || t.dwords_bad) t.tail = QPS_TAIL_MALFORMED;
       else t.tail = QPS_TAIL_GOOD;
 
       if (t.end_nullified) begin
@@ -688,7 +716,7 @@ package qps_tb_ingress_pkg;
         if (send_q[0].overflow || credit_fits(send_q[0], fc_adv)) begin
           cur = send_q.pop_front();
           cur_beat = 0;
-          cur_beats = (cur.bytes.size() + beat_bytes - 1) / beat_bytes;
+          cur_beats = (cur.bytes.size() + beat_bytes - 1) / beat_bytes + int'(cur.empty_eop);
           sending = 1'b1;
           pause_at = cur.pause_beat >= 0 ? cur.pause_beat :
               cur.truncate ? int'(urange(1, cur_beats - 1)) : -1;
@@ -732,6 +760,7 @@ package qps_tb_ingress_pkg;
           end
           if (beat.eop) begin
             beat.dwords = QPS_DWORDS_W'((cur.bytes.size() / 4) - cur_beat * beat_dw);
+            if (cur.eop_dwords >= 0) beat.dwords = QPS_DWORDS_W'(cur.eop_dwords);
             beat.nullify = cur.nullify;
           end
           cur_beat++;
@@ -768,6 +797,7 @@ package qps_tb_ingress_pkg;
         model_gap = 0;
         if (beat.eop) begin
           cur.end_nullified = beat.nullify;
+          cur.dwords_bad = eop_dwords_bad(beat);
           cur.sent_done = 1'b1;
           ended_last = cur;
           close_after(cur);
@@ -782,6 +812,7 @@ package qps_tb_ingress_pkg;
           model_gap = 0;
           if (beat.eop) begin
             model_tlp.end_nullified = beat.nullify;
+            model_tlp.dwords_bad = eop_dwords_bad(beat);
             model_tlp.sent_done = 1'b1;
             model_in_tlp = 1'b0;
             ended_last = model_tlp;
@@ -804,6 +835,11 @@ package qps_tb_ingress_pkg;
       return beat;
     endfunction
 
+    // A received eop fails framing when its dwords field is 0 or above the beat
+    function bit eop_dwords_bad(beat_t beat);
+      return !beat.nullify && (beat.dwords == '0 || int'(beat.dwords) > beat_dw);
+    endfunction
+
     // Close the port model after the eop or gap-limit cycle of a TLP that the port drops as
     // MALFORMED or TRUNCATED, while its malformed trigger is enabled
     function void close_after(tlp_c t);
@@ -811,7 +847,7 @@ package qps_tb_ingress_pkg;
       if (port == 0 || !self_close || contain_drop_next || closed_model) return;
       if (t.contained_sop || t.end_nullified) return;
       if (t.cut || t.failed) malformed = 1'b1;
-      else malformed = t.hdr_bad || (!t.overflow && t.len_bad);
+      else malformed = t.dwords_bad || t.hdr_bad || (!t.overflow && t.len_bad);
       if (malformed) closed_model = 1'b1;
     endfunction
 
@@ -1239,6 +1275,7 @@ package qps_tb_ingress_pkg;
         end else begin
           check(r != gen, "generator read before the tail");
           seen_live_read++;
+          t.read_open = 1'b1;
         end
         if (r != gen && rtok[r].token.shared) seen_shared++;
         rabandon_at[r] = (r != gen && !rfinal[r] && chance(10) && !prompt_readers) ?
