@@ -82,34 +82,62 @@ def candidates():
     return rows
 
 
-def draw(count, seed):
-    if os.path.exists(TABLE):
-        sys.exit("mutants: the table exists; later draws only add rows (use --add)")
-    pool = candidates()
-    lines = ["\t".join(map(str, row)) for row in pool]
+def shuffled(seed):
+    """Candidate lines in the order of a shuf run seeded from the draw seed."""
+    lines = ["\t".join(map(str, row)) for row in candidates()]
     source = subprocess.run(["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{seed}",
                              "-nosalt"], input=b"\0" * 65536, capture_output=True).stdout
     seed_file = os.path.join("/tmp", f"qps_mutant_seed_{seed}")
     with open(seed_file, "wb") as handle:
         handle.write(source)
-    shuffled = subprocess.run(["shuf", f"--random-source={seed_file}"], input="\n".join(lines),
-                              capture_output=True, text=True, check=True).stdout.splitlines()
+    return subprocess.run(["shuf", f"--random-source={seed_file}"], input="\n".join(lines),
+                          capture_output=True, text=True, check=True).stdout.splitlines()
+
+
+def table_row(index, unit, kind, path, number, old, new):
+    with open(os.path.join(ROOT, path)) as source_file:
+        original = source_file.readlines()[int(number) - 1].rstrip("\n")
+    mutated = original.split("//")[0].replace(old, new, 1).strip()
+    return "\t".join([f"M{index:02d}", unit, kind, path, number, original.strip(), mutated,
+                      f"unit_{unit}", "-"]) + "\n"
+
+
+def draw(count, seed):
+    if os.path.exists(TABLE):
+        sys.exit("mutants: the table exists; later draws only add rows (use --add)")
     picked = {"control": [], "data": []}
-    for line in shuffled:
+    for line in shuffled(seed):
         unit, kind, path, number, old, new = line.split("\t")
         if len(picked[kind]) < count // 2:
             picked[kind].append((unit, kind, path, number, old, new))
     with open(TABLE, "w") as handle:
         handle.write("\t".join(COLUMNS) + "\n")
-        for index, (unit, kind, path, number, old, new) in enumerate(
-                picked["control"] + picked["data"], 1):
-            with open(os.path.join(ROOT, path)) as source_file:
-                original = source_file.readlines()[int(number) - 1].rstrip("\n")
-            text = original.strip()
-            mutated = original.split("//")[0].replace(old, new, 1).strip()
-            handle.write("\t".join([f"M{index:02d}", unit, kind, path, number, text, mutated,
-                                    f"unit_{unit}", "-"]) + "\n")
+        for index, row in enumerate(picked["control"] + picked["data"], 1):
+            handle.write(table_row(index, *row))
     print(f"mutants: drew {len(picked['control'])} control and {len(picked['data'])} data lines")
+
+
+def add(count, seed):
+    """Refill the table to count rows after rows left it, keeping half of them in control logic."""
+    rows = read_table()
+    taken = {(row["file"], row["old"]) for row in rows}
+    missing = {kind: count // 2 - sum(row["kind"] == kind for row in rows)
+               for kind in ("control", "data")}
+    index = max(int(row["id"][1:]) for row in rows)
+    added = []
+    for line in shuffled(seed):
+        unit, kind, path, number, old, new = line.split("\t")
+        with open(os.path.join(ROOT, path)) as source_file:
+            text = source_file.readlines()[int(number) - 1].strip()
+        if missing[kind] <= 0 or (path, text) in taken:
+            continue
+        index += 1
+        added.append(table_row(index, unit, kind, path, number, old, new))
+        taken.add((path, text))
+        missing[kind] -= 1
+    with open(TABLE, "a") as handle:
+        handle.writelines(added)
+    print(f"mutants: added {len(added)} rows")
 
 
 def read_table():
@@ -397,9 +425,14 @@ def main():
     parser.add_argument("--jobs", type=int,
                         default=int(os.environ.get("JOBS") or os.cpu_count() or 2))
     parser.add_argument("--unit", action="append", help="run only the rows of this unit")
+    parser.add_argument("--add", action="store_true",
+                        help="with draw, add rows until the table holds --count rows")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count, args.seed)
+        if args.add:
+            add(args.count, args.seed)
+        else:
+            draw(args.count, args.seed)
         return 0
     return run(args.jobs, args.unit)
 
