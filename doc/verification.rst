@@ -465,6 +465,28 @@ Device Status bits, Signaled System Error, the ERR_NONFATAL message and the
 log must appear in the upstream bridge alone, which received the requests.
 The poisoned write also sets POISONED and Detected Parity Error there.
 
+``poisoned_consumed`` runs in both builds on seeds 1 and 2 and covers the
+poisoned messages that the switch consumes. Every reporting enable is set and
+no error kind is masked. The host sends a local MsgD with Message Code 0x50
+(Set_Slot_Power_Limit) and Length 1, and each drive sends a local MsgD with
+Message Code 0x7F (Vendor_Defined Type 1) and Length 1. Link Disable is then
+set in every downstream bridge, and once every downstream port is closed the
+host sends a broadcast MsgD, which no port takes. Each message is sent three
+times, each time as a case of its own: with EP set, with EP clear, and as a
+Msg without data with EP set. The error status, the Device Status, the log
+FIFO and the reason counters of every bridge are cleared before each case.
+The poisoned MsgD must be consumed without a record or a completion and set
+POISONED, Non-Fatal Error Detected and Detected Parity Error (Status of the
+upstream bridge for the host, Secondary Status of bridge k for drive k) in
+the bridge of the receiving port, and that bridge must send one ERR_NONFATAL
+and set Signaled System Error. The two controls must set nothing. After each
+case the test reads QPS_ERR_STS, Device Status, Status, Secondary Status, the
+log FIFO count, QPS_LOG_FULL_DROPS and every QPS_REASON_COUNT of every bridge.
+It compares each value with the model's prediction, requires the model to
+know the compared bits, and also compares the prediction with the outcome
+above. Every TLP delivered other than an error message or a configuration
+completion fails the case.
+
 ``poisoned_drops`` first checks, on each downstream port, that EP counts
 only on a TLP with data: a malformed poisoned write sets no POISONED, and
 reads with EP set (one forwarded, one answered UR) are handled as if EP were

@@ -1509,7 +1509,11 @@ class qps_model extends qps_commit_hook;
         answer(item, port, tlp, CPL_CA, bridge_id(port));
         regs[port].set(REG_SECONDARY_STATUS, 27, 1, 1);
       end
-      ROUTE_CONSUME:   item.add(nothing());
+      ROUTE_CONSUME: begin
+        item.add(nothing());
+        finish(item, tlp, port, 1'b0);
+        return;
+      end
       ROUTE_LOCAL_CFG: local_config(item, port, tlp, result.port);
       ROUTE_BROADCAST: begin
         broadcast(item, port, tlp, rx);
@@ -1677,12 +1681,14 @@ class qps_model extends qps_commit_hook;
         any = 1'b1;
       end
     end
-    if (poisoned(tlp)) add_record(port, REASON_POISONED, port, tlp);
+    // A broadcast that no port takes is consumed, so it gets no record
+    if (any && poisoned(tlp)) add_record(port, REASON_POISONED, port, tlp);
   endfunction
 
-  function void finish(qps_expect item, qps_tlp tlp, int port);
+  // Expect the outcome. A poisoned TLP that the switch consumes gets no record.
+  function void finish(qps_expect item, qps_tlp tlp, int port, bit logged = 1'b1);
     qps_cover::finished(item, tlp);
-    if (poisoned(tlp)) add_record(port, REASON_POISONED, port, tlp);
+    if (logged && poisoned(tlp)) add_record(port, REASON_POISONED, port, tlp);
     sb.expect_item(item);
   endfunction
 
