@@ -497,6 +497,49 @@ counted from the cutting sop as T: TRIGGER, dn_link_disable by T + 16, the
 TLP of the cutting sop dropped as CONTAINED, answers to waiting reads within
 256 cycles, then the release and the reopen.
 
+``trigger_with_failing_sop`` runs in both builds on seeds 1 and 2 and gives
+each downstream port in turn two receive triggers with the same cycle T: a sop
+that fails an open write, and the one-beat TLP of that sop. Port 0 holds its
+transmit ready low, so the host takes nothing, and the drive sends one-dword
+reads to host memory until it has used every non-posted header credit that
+the switch advertised. The host then starts 48 reads toward the drive, which
+the drive leaves unanswered, so that transmit beats cross the port at the
+trigger. Twenty cycles after its last read the drive sends the sop beat and
+the second beat of a write with a 3-dword header and Length 32 (five beats on
+an x4 port, three on x8), and in the next cycle the one-beat TLP. Port 0
+takes TLPs again 42 cycles after the sop of the write. Each port runs three
+rounds.
+
+=====================================  ===========  ==========================================  ======================================
+Round                                  QPS_CTN_CTL  One-beat TLP                                Expected
+=====================================  ===========  ==========================================  ======================================
+Overflowing read                       0x21F        MRd, Length 1, beyond the non-posted        OVERFLOW record, TRIGGER MALFORMED
+                                                    header credits                              and OVERFLOW
+Overflowing read, MALFORMED_EN clear   0x217        The same read                               OVERFLOW record, TRIGGER OVERFLOW
+Poisoned write                         0x31F        MWr, Length 1, EP set, within the credits   CONTAINED record, TRIGGER MALFORMED
+=====================================  ===========  ==========================================  ======================================
+
+The write gets one MALFORMED record in every round. The TLP of the failing sop
+is open at T, so the overflow check (rule 4) applies to it ahead of the
+containment of an open TLP (rule 5), while the poisoned check (rule 6) comes
+after it. The poisoned write is therefore dropped as CONTAINED, sets no
+POISONED error kind and adds no TRIGGER bit.
+
+The test compares QPS_CTN_STS, QPS_ERR_STS and the record counters of the
+bridge with the reference model, and it checks that the model predicts the
+outcome in the table. It reads both records from the log in either order,
+because the two are written in the same cycle. Counted from T, the switch's
+sampling edge of the failing sop, dn_link_disable must rise and dn_fc_valid
+must fall between T + 6 and T + 16, a host read must cross the port at or
+after T, no transmit beat may be accepted after T + 16, and every read left
+waiting must get exactly one answer within 256 cycles of T. The cycle T + 6
+in which the triggers take effect is not visible at the ports, so it is
+bounded from below through dn_link_disable and dn_fc_valid only. After each
+round the test clears the error status, releases the port, waits for the new
+link and sends traffic through the port in both directions. You can run one
+round per port with ``+trigger_case=overflow``, ``overflow_alone`` or
+``poisoned``.
+
 The ingress unit testbench sends sops inside open TLPs in eleven placements
 on each of its ports, including a chain of writes failed by sops while the
 posted credits are nearly full. Its model expects one record per failed TLP

@@ -41,5 +41,6 @@ package qps_tb_pkg;
   `include "qps_tb_route_tests.svh"
   `include "qps_tb_regs_tests.svh"
   `include "qps_tb_kinds_tests.svh"
+  `include "qps_tb_trigger_tests.svh"
 
 endpackage
