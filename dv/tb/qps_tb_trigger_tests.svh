@@ -2,8 +2,6 @@
 
 // A sop fails an open write on a drive, and its own one-beat TLP carries a second receive trigger
 class qps_test_trigger_with_failing_sop extends qps_contain_test;
-  localparam int CASE_OVERFLOW = 0;
-  localparam int CASE_OVERFLOW_ALONE = 1;
   localparam int CASE_POISONED = 2;
   localparam int NUM_CASES = 3;
   localparam int WRITE_DWORDS = 32;
