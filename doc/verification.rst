@@ -533,8 +533,9 @@ sampling edge of the failing sop, dn_link_disable must rise and dn_fc_valid
 must fall between T + 6 and T + 16, a host read must cross the port at or
 after T, no transmit beat may be accepted after T + 16, and every read left
 waiting must get exactly one answer within 256 cycles of T. The cycle T + 6
-in which the triggers take effect is not visible at the ports, so it is
-bounded from below through dn_link_disable and dn_fc_valid only. After each
+in which the triggers take effect is not visible at the ports. Because it is
+the same in every round, the second and third rounds on a port must raise
+dn_link_disable and drop dn_fc_valid at the same offsets from T as the first. After each
 round the test clears the error status, releases the port, waits for the new
 link and sends traffic through the port in both directions. You can run one
 round per port with ``+trigger_case=overflow``, ``overflow_alone`` or

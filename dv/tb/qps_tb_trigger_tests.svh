@@ -2,6 +2,7 @@
 
 // A sop fails an open write on a drive, and its own one-beat TLP carries a second receive trigger
 class qps_test_trigger_with_failing_sop extends qps_contain_test;
+  localparam int CASE_OVERFLOW = 0;
   localparam int CASE_POISONED = 2;
   localparam int NUM_CASES = 3;
   localparam int WRITE_DWORDS = 32;
@@ -21,6 +22,11 @@ class qps_test_trigger_with_failing_sop extends qps_contain_test;
   string selected_case;
   int rounds;
   bit stopped;
+
+  // Close of the first round of each port, as offsets from T
+  bit first_closed[NUM_PORTS];
+  longint first_disable[NUM_PORTS];
+  longint first_valid[NUM_PORTS];
 
   function new();
     super.new("trigger_with_failing_sop");
@@ -336,6 +342,29 @@ class qps_test_trigger_with_failing_sop extends qps_contain_test;
         valid_fall[port] >= seen + RECEIVE_TAKE && valid_fall[port] <= seen + 16, $sformatf(
         "%s: fc_valid fell in cycle %0d, T + %0d", label, valid_fall[port], valid_fall[port] - seen
         ));
+
+    // Every round takes effect in T + 6, so each must close the port as the first round did
+    if (which == CASE_OVERFLOW) begin
+      first_closed[port]  = 1'b1;
+      first_disable[port] = disable_rise[port] - seen;
+      first_valid[port]   = valid_fall[port] - seen;
+    end else if (first_closed[port]) begin
+      check(
+          disable_rise[port] - seen == first_disable[port] &&
+          valid_fall[port] - seen == first_valid[port],
+          $sformatf(
+          "%s: link_disable rose in T + %0d and fc_valid fell in T + %0d, in T + %0d and T + %0d with both triggers",
+          label,
+          disable_rise[port] - seen,
+          valid_fall[port] - seen,
+          first_disable[port],
+          first_valid[port]
+          ));
+    end else begin
+      note($sformatf(
+           "%s: close cycle not compared, because the round with both triggers did not run", label
+           ));
+    end
     settle();
 
     // Containment status, error kinds and records
