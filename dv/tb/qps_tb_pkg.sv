@@ -42,5 +42,6 @@ package qps_tb_pkg;
   `include "qps_tb_regs_tests.svh"
   `include "qps_tb_kinds_tests.svh"
   `include "qps_tb_poison_tests.svh"
+  `include "qps_tb_trigger_tests.svh"
 
 endpackage
