@@ -503,6 +503,37 @@ posted credits are nearly full. Its model expects one record per failed TLP
 six cycles after the failing sop, the credits back and the new TLP
 delivered.
 
+Eop dwords field
+----------------
+
+``eop_dwords_field`` runs in both builds on seeds 1 and 2. The DLL model can
+send a TLP in a chosen number of beats with a chosen dwords field in its eop
+beat, and every beat before the eop beat is full. The test sends 3-dword
+writes on every drive port and on the upstream port, in four shapes whose
+dword count still matches the header:
+
+* full beats of 16 dwords (Length 13), then an eop beat with a field of 0,
+* full beats, then an eop beat with a field of W/32 + 1 (Length 22 on x4,
+  30 on x8),
+* one beat with a field of 0, which counts as one non-posted header credit
+  because dword 0 then reads as 0,
+* one beat with a field of W/32 + 1.
+
+Each bad TLP is followed in the next cycle by a good write. With
+MALFORMED_EN clear the bad TLP must get exactly one MALFORMED record with
+its header as received (all zero for the one-beat TLP with a field of 0), set
+the MALFORMED error kind and reach no port, and the good write must be
+delivered. A 128-dword write held 40 cycles before an eop beat with a field
+of 0 must end in a nullified eop at the egress that has started it (required
+from the upstream port and from x8 drives). A bad TLP sent past the posted
+header credits, while its target holds them, must be dropped as MALFORMED
+and not as OVERFLOW, with OVERFLOW_EN set. The idle credit check of each port
+follows its cases. With MALFORMED_EN set, every shape contains the drive port
+with T at the bad eop beat: the good write behind it is dropped as
+CONTAINED, QPS_CTN_STS shows TRIGGER MALFORMED, dn_link_disable rises
+between T + 6 and T + 16, and after the release the port carries traffic
+again. Register reads are compared with the model.
+
 Nullified TLPs and spare entries
 --------------------------------
 

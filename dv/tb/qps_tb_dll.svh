@@ -33,6 +33,12 @@ class qps_rx_item;
   int cut_delay;
   bit cut_hold;
 
+  // Send the TLP in eop_beats beats with eop_field in the dwords field of the last one. The beats
+  // before it are full, and the eop beat carries the next bytes of the frame whatever the field.
+  int eop_field;
+  int eop_beats;
+  qps_tlp zero_header;
+
   // Filled in when sent
   bit sent;
   bit aborted;
@@ -48,6 +54,62 @@ class qps_rx_item;
   function new(qps_tlp tlp);
     this.tlp = tlp;
     cut_delay = 1;
+    eop_field = -1;
+  endfunction
+
+  function bit field_chosen();
+    return eop_field >= 0;
+  endfunction
+
+  // Beats as the driver sends them
+  function beat_q_t beats_for(int width_bytes);
+    beat_q_t beats;
+    byte_q_t bytes;
+    if (!field_chosen()) return tlp.to_beats(width_bytes);
+    bytes = tlp.to_bytes();
+    for (int n = 0; n < eop_beats; n++) begin
+      qps_beat_t beat;
+      for (int w = 0; w < 16; w++) beat.data[32*w+:32] = $urandom();
+      for (int i = 0; i < width_bytes; i++) begin
+        int k = n * width_bytes + i;
+        if (k < bytes.size()) beat.data[8*i+:8] = bytes[k];
+      end
+      beat.sop = (n == 0);
+      beat.eop = (n == eop_beats - 1);
+      beat.nullify = 1'b0;
+      beat.dwords = beat.eop ? eop_field : width_bytes / 4;
+      beats.push_back(beat);
+    end
+    return beats;
+  endfunction
+
+  // Dwords the switch receives, as the eop dwords field counts them
+  function int received_dwords(int width_bytes);
+    if (!field_chosen()) return tlp.to_bytes().size() / 4;
+    return (eop_beats - 1) * width_bytes / 4 + eop_field;
+  endfunction
+
+  // Bytes the beats carry up to the received dwords
+  function byte_q_t received_bytes(int width_bytes);
+    byte_q_t bytes = tlp.to_bytes();
+    int carried;
+    if (!field_chosen()) return bytes;
+    carried = 4 * received_dwords(width_bytes);
+    if (eop_field > width_bytes / 4) carried = eop_beats * width_bytes;
+    while (bytes.size() > carried) void'(bytes.pop_back());
+    return bytes;
+  endfunction
+
+  // TLP whose Fmt, Type and Length the switch counts credits by. Dword 0 reads as 0 when the eop
+  // beat of a one-beat TLP has a dwords field of 0.
+  function qps_tlp counted();
+    bit [31:0] header[4] = '{default: 32'h0};
+    if (!field_chosen() || eop_beats != 1 || eop_field != 0) return tlp;
+    if (zero_header == null) begin
+      zero_header = new();
+      zero_header.set_header(header);
+    end
+    return zero_header;
   endfunction
 endclass
 
@@ -284,9 +346,9 @@ class qps_dll_rx;
   // Report what ended last edge, once the credits of its sop cycle are known
   function void report_finished();
     if (sop_item != null) begin
-      int k = int'(sop_item.tlp.tlp_class());
+      int k = int'(sop_item.counted().tlp_class());
       sop_item.over_credit = !(credit_fits(adv_h[k], sop_consumed_h, 1, 8) && credit_fits(
-                               adv_d[k], sop_consumed_d, sop_item.tlp.data_credits(), 12));
+                               adv_d[k], sop_consumed_d, sop_item.counted().data_credits(), 12));
       if (sop_item.over_credit) overflow_sent = 1'b1;
       sop_item = null;
     end
@@ -356,7 +418,8 @@ class qps_dll_rx;
     qps_rx_item head;
     if (pending.size() == 0) return 1'b0;
     head = pending[0];
-    return head.overflow ? !fits(adv_h, adv_d, head.tlp) : fits(usable_h, usable_d, head.tlp);
+    return head.overflow ? !fits(adv_h, adv_d, head.counted()) :
+        fits(usable_h, usable_d, head.counted());
   endfunction
 
   // One clock edge of the driver
@@ -392,13 +455,13 @@ class qps_dll_rx;
       if (head_ready()) begin
         current = pending.pop_front();
         current.start_cycle = qps_report::cycle;
-        beats = current.tlp.to_beats(link.width_bytes);
+        beats = current.beats_for(link.width_bytes);
         beat_index = 0;
         stall_left = current.stall_before_last;
         sop_item = current;
-        sop_consumed_h = consumed_h[int'(current.tlp.tlp_class())];
-        sop_consumed_d = consumed_d[int'(current.tlp.tlp_class())];
-        if (!current.nullify) consume(current.tlp);
+        sop_consumed_h = consumed_h[int'(current.counted().tlp_class())];
+        sop_consumed_d = consumed_d[int'(current.counted().tlp_class())];
+        if (!current.nullify) consume(current.counted());
         if (current.overflow) overflow_sent = 1'b1;
         link.listener.rx_started(link.port, current);
       end

@@ -1406,10 +1406,12 @@ class qps_model extends qps_commit_hook;
 
   // Predict the outcome of one received TLP
   function void ingress(int port, qps_rx_item rx);
-    byte_q_t frame = rx.tlp.to_bytes();
+    int width_bytes = env.dll[port].width_bytes;
+    byte_q_t frame = rx.received_bytes(width_bytes);
     qps_tlp tlp = qps_tlp::from_bytes(frame);
     qps_expect item;
-    int frame_dwords = frame.size() / 4;
+    int frame_dwords = rx.field_chosen() ? rx.received_dwords(width_bytes) : frame.size() / 4;
+    bit field_bad = rx.field_chosen() && (rx.eop_field == 0 || rx.eop_field > width_bytes / 4);
     int reason;
     qps_route_result result;
     qps_route_result found[$];
@@ -1450,10 +1452,10 @@ class qps_model extends qps_commit_hook;
     end
 
     // Malformed and overflow, framing first
-    reason = rx.cut ? REASON_MALFORMED : malformed_check(port, tlp, frame_dwords);
+    reason = (rx.cut || field_bad) ? REASON_MALFORMED : malformed_check(port, tlp, frame_dwords);
     if (reason < 0 && rx.over_credit) reason = REASON_OVERFLOW;
     if (reason < 0) reason = malformed_after_credits(port, tlp, frame_dwords);
-    if (reason == REASON_MALFORMED && !rx.cut)
+    if (reason == REASON_MALFORMED && !rx.cut && !field_bad)
       qps_cover::malformed(tlp, frame_dwords, max_payload(port),
                            malformed_check(port, tlp, frame_dwords) >= 0);
     if (reason == REASON_OVERFLOW) begin

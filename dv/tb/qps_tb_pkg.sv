@@ -37,6 +37,7 @@ package qps_tb_pkg;
   `include "qps_tb_reopen_tests.svh"
   `include "qps_tb_release_tests.svh"
   `include "qps_tb_framing_tests.svh"
+  `include "qps_tb_eop_tests.svh"
   `include "qps_tb_pool_tests.svh"
   `include "qps_tb_route_tests.svh"
   `include "qps_tb_regs_tests.svh"

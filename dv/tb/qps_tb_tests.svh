@@ -5,6 +5,7 @@ typedef class qps_kinds_registry;
 typedef class qps_release_registry;
 typedef class qps_framing_registry;
 typedef class qps_pool_registry;
+typedef class qps_eop_registry;
 typedef class qps_test_error_messages;
 typedef class qps_test_nullify_spares;
 typedef class qps_test_drain_spares;
@@ -1395,6 +1396,7 @@ class qps_test_registry;
         if (test == null) test = qps_release_registry::create(name);
         if (test == null) test = qps_framing_registry::create(name);
         if (test == null) test = qps_pool_registry::create(name);
+        if (test == null) test = qps_eop_registry::create(name);
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase
