@@ -121,8 +121,11 @@ class qps_test_eop_dwords_field extends qps_contain_test;
     count = int'(value);
   endtask
 
+  // Clear the counters, then pop every record. The model keeps the FIFO contents exact across a
+  // pop only while the log has taken at most four records since the last CLEAR.
   task empty_log(int port);
     bit [31:0] value;
+    write_bridge(port, REG_LOG_CTL, 32'h200);
     read_bridge(port, REG_LOG_CTL, value);
     repeat (int'(value[2:0])) write_bridge(port, REG_LOG_CTL, 32'h100);
   endtask
@@ -155,7 +158,6 @@ class qps_test_eop_dwords_field extends qps_contain_test;
             "%s: QPS_LOG_HDR%0d of bridge %0d reads %08h, received %08h", what, i, port, value,
             header[i]));
     end
-    write_bridge(port, REG_LOG_CTL, 32'h100);
   endtask
 
   // Error status: MALFORMED set, OVERFLOW as given, then cleared for the next case
@@ -348,7 +350,6 @@ class qps_test_eop_dwords_field extends qps_contain_test;
     expect_records(port, REASON_MALFORMED, malformed_before, 1, what);
     expect_records(port, REASON_CONTAINED, contained_before, 1, what);
     expect_head_record(port, bad, 2, what);
-    empty_log(port);
     expect_deliveries(bad, null, what);
     check(deliveries(good) == 0, $sformatf(
           "%s: the TLP whose sop followed the bad eop was delivered %0d times", what,

@@ -297,7 +297,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Reopen checks | weakness | The model checks the reopen bound only where the release write's completion leaves before the reopen, because it cannot see the cycle the write takes effect. Reopens before that completion are counted and not judged. `stall_stale_backlog` leaves no stale TLP queued toward the port at its link-up on the current RTL, because the single-beat stream drains before the link comes up, so the case of the design review row DR-25 is checked at the top level only as far as no STALL trigger follows the reopen. The egress unit testbench answers up to 17 stale requests per egress after a reopen. |
 | Poisoned configuration write to a local bridge | weakness | It is answered UR through routing, so its completion is not ordered with the completions of local configuration accesses, which the specification (Configuration accesses) keeps in the order of their requests. Found by reasoning, not in a test. |
 | Sop that fails a TLP next to a one-beat trigger | weakness | When a sop fails an open TLP as MALFORMED and its own TLP is one beat long and dropped as OVERFLOW, and both triggers are enabled, the specification makes both take effect in T + 6 with both TRIGGER bits. The ingress holds the second record for a cycle, so the OVERFLOW trigger reaches the containment unit after the port is contained, and TRIGGER shows MALFORMED alone. Found by reasoning, not in a test. The path that sends a trigger record ahead of a held record is not exercised by the ingress unit testbench, which keeps the poisoned-write and overflow enables low. |
-| Eop dwords field | weakness | Framing check 1 of the specification also fails a TLP whose eop beat has a dwords field of 0 or above W/32. The receive stage does not check the field on its own. Such a TLP is dropped as MALFORMED only when the received dword count then differs from its header (check 4), and a TLP whose count still matches is taken. For a field above W/32, what the switch then forwards for the dwords that the beat does not carry has not been checked. Found by reading the receive stage, not in a test, and the DLL models never send such a beat. |
+| Eop dwords field | weakness | Framing check 1 of the specification also fails a TLP whose eop beat has a dwords field of 0 or above W/32. The receive stage does not check the field on its own. Such a TLP is dropped as MALFORMED only when the received dword count then differs from its header (check 4), and a TLP whose count still matches is taken. For a field above W/32, what the switch then forwards for the dwords that the beat does not carry has not been checked. `eop_dwords_field` fails on it in both builds, where a drive's 16-dword write with an empty eop beat reaches port 0 as a 13-dword write without a record. |
 | Beat outside a TLP | weakness | A receive beat without sop while no TLP is open is ignored by the ingress, and the specification says nothing of it. The assertion "beat outside a TLP" of the receive stage fires on it, although the data link layer contract does not forbid it. The DLL models never send such a beat. |
 | Poisoned TLPs that the switch consumes | weakness | A poisoned MsgD that the switch consumes without forwarding (a local message, or a broadcast when every downstream port is closed) gets no log record and sets neither POISONED nor Detected Parity Error. The specification sets POISONED for every poisoned TLP that reaches rule 6 and also consumes local messages without a record, and it does not say which rule wins. Found by reasoning, not in a test. |
 | Pool growth by several ports | weakness | Several classes can grow in the same cycle while the pool is just above its low mark, so the pool can fall below 8 free lines, and the specification gives no bound for that. A trial with four drives growing together, which is not in the suite, ended at 4 free lines. |
