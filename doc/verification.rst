@@ -527,12 +527,16 @@ delivered. A 128-dword write held 40 cycles before an eop beat with a field
 of 0 must end in a nullified eop at the egress that has started it (required
 from the upstream port and from x8 drives). A bad TLP sent past the posted
 header credits, while its target holds them, must be dropped as MALFORMED
-and not as OVERFLOW, with OVERFLOW_EN set. The idle credit check of each port
-follows its cases. With MALFORMED_EN set, every shape contains the drive port
+and not as OVERFLOW, with OVERFLOW_EN set on a drive port. The idle credit
+check of each port follows its cases. With MALFORMED_EN set, every shape contains the drive port
 with T at the bad eop beat: the good write behind it is dropped as
 CONTAINED, QPS_CTN_STS shows TRIGGER MALFORMED, dn_link_disable rises
 between T + 6 and T + 16, and after the release the port carries traffic
 again. Register reads are compared with the model.
+
+You can run one group of cases with ``+eop_case=open``, ``cut_through``,
+``overflow`` or ``contained``, and one shape with ``+eop_shape=N`` (0 to 3 in
+the order above).
 
 Nullified TLPs and spare entries
 --------------------------------
