@@ -7,6 +7,7 @@ typedef class qps_framing_registry;
 typedef class qps_pool_registry;
 typedef class qps_poison_registry;
 typedef class qps_trigger_registry;
+typedef class qps_eop_registry;
 typedef class qps_test_error_messages;
 typedef class qps_test_nullify_spares;
 typedef class qps_test_drain_spares;
@@ -1399,6 +1400,7 @@ class qps_test_registry;
         if (test == null) test = qps_pool_registry::create(name);
         if (test == null) test = qps_poison_registry::create(name);
         if (test == null) test = qps_trigger_registry::create(name);
+        if (test == null) test = qps_eop_registry::create(name);
         if (test == null) $fatal(1, "unknown test %s", name);
       end
     endcase
