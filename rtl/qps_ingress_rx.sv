@@ -130,13 +130,15 @@ module qps_ingress_rx
   logic s0_contained;
   logic [INDEX_W-1:0] s0_index;
 
-  // Check the eop dwords field, and clamp it so that the dword count and the packer stay within
-  // the beat. The beats made up below for a link-down or a cut carry no mark.
+  // Check the eop dwords field and the shortest TLP, and clamp the field so that the dword count
+  // and the packer stay within the beat. The beats made up below for a link-down or a cut carry
+  // no mark.
   logic dwords_bad;
   logic [QPS_DWORDS_W-1:0] dwords_in;
 
   always_comb begin
-    dwords_bad = rx_eop && !rx_nullify && (rx_dwords == '0 || rx_dwords > QPS_DWORDS_W'(BEAT_DW));
+    dwords_bad = rx_eop && !rx_nullify && (rx_dwords == '0 || rx_dwords > QPS_DWORDS_W'(BEAT_DW)
+        || (rx_sop && rx_dwords < QPS_DWORDS_W'(3)));
     dwords_in  = (rx_dwords > QPS_DWORDS_W'(BEAT_DW)) ? QPS_DWORDS_W'(BEAT_DW) : rx_dwords;
   end
 

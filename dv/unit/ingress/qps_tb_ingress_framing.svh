@@ -215,7 +215,7 @@
   // Eop dwords field out of range
 
   localparam int unsigned BEAT_DW = WIDTH / 32;
-  localparam int unsigned DWORDS_CASES = 10;
+  localparam int unsigned DWORDS_CASES = 12;
   localparam int unsigned DWORDS_ROUNDS = 3;
   localparam int unsigned MAX_TLP_DW = 4 + 128 + 1;
 
@@ -239,7 +239,8 @@
               "MALFORMED record %0d cycles after an eop with a bad dwords field", delay));
         dwords_timed++;
       end
-      if (rx_valid && rx_eop && !rx_nullify && (rx_dwords == '0 || int'(rx_dwords) > BEAT_DW))
+      if (rx_valid && rx_eop && !rx_nullify && (rx_dwords == '0 || int'(rx_dwords) > BEAT_DW
+          || (rx_sop && rx_dwords < 3)))
         dwords_eop_q.push_back(dwords_cycle);
     end
   end
@@ -264,6 +265,17 @@
     t = write_of_dwords(low, high, 1);
     for (int i = 0; i < 4; i++) void'(t.bytes.pop_back());
     t.eop_dwords = BEAT_DW + 1;
+    return t;
+  endfunction
+
+  // A one-beat write cut to fewer than 3 dwords. Header dwords past the field read as 0.
+  function automatic tlp_c short_one_beat(int dwords);
+    tlp_c t;
+    t = write_of_dwords(0, 0, int'(harness.urange(4, BEAT_DW - 1)));
+    while (t.bytes.size() > 4 * dwords) void'(t.bytes.pop_back());
+    for (int i = dwords; i < 4; i++) t.hdr = qps_hdr_set_dw(t.hdr, i, '0);
+    t.eop_dwords = dwords;
+    t.len_bad = 1'b1;
     return t;
   endfunction
 
@@ -347,6 +359,11 @@
         harness.empty_one_beat(t);
         t.nullify = 1'b1;
       end
+      9, 10: begin
+        what = $sformatf("one-beat TLP of %0d dwords beyond the posted header credits", index - 8);
+        overflow_case = 1'b1;
+        t = short_one_beat(index - 8);
+      end
       default: begin
         what = "eop field 31";
         t = harness.posted_of_beats(long_low, long_high);
@@ -411,8 +428,8 @@
     $display("[%s] eop dwords: %0d MALFORMED records, %0d timed, %0d OVERFLOW, %0d read before their bad eop",
              NAME, harness.seen_reason[QPS_RSN_MALFORMED] - malformed_before, dwords_timed,
              harness.seen_reason[QPS_RSN_OVERFLOW] - overflow_before, dwords_read_open);
-    check(dwords_timed == DWORDS_ROUNDS * 7 && dwords_eop_q.size() == 0, $sformatf(
-          "eop dwords: %0d of %0d records timed", dwords_timed, DWORDS_ROUNDS * 7));
+    check(dwords_timed == DWORDS_ROUNDS * 9 && dwords_eop_q.size() == 0, $sformatf(
+          "eop dwords: %0d of %0d records timed", dwords_timed, DWORDS_ROUNDS * 9));
     check(harness.seen_reason[QPS_RSN_OVERFLOW] == overflow_before,
           "eop dwords: no OVERFLOW record where framing fails first");
     check(dwords_read_open > 0, "eop dwords: a TLP read at an egress before its bad eop");

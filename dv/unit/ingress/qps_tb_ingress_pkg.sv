@@ -929,9 +929,11 @@ package qps_tb_ingress_pkg;
       return beat;
     endfunction
 
-    // A received eop fails framing when its dwords field is 0 or above the beat
+    // A received eop fails framing when its dwords field is 0 or above the beat, or when it ends
+    // a TLP shorter than 3 dwords
     function bit eop_dwords_bad(beat_t beat);
-      return !beat.nullify && (beat.dwords == '0 || int'(beat.dwords) > beat_dw);
+      return !beat.nullify && (beat.dwords == '0 || int'(beat.dwords) > beat_dw
+          || (beat.sop && beat.dwords < 3));
     endfunction
 
     // Close the port model after the eop, failing sop or gap-limit cycle of a TLP that is an
