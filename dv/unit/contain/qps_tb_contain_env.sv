@@ -696,7 +696,7 @@ module qps_tb_contain_env
   endtask
 
   // Random stimulus for the next cycle
-  function automatic qps_log_rec_t random_record(int unsigned producer, bit calm);
+  function automatic qps_log_rec_t random_record(int unsigned producer);
     qps_log_rec_t rec = '0;
     int unsigned pick = $urandom_range(0, 99);
     logic [7:0] b0;
@@ -793,13 +793,13 @@ module qps_tb_contain_env
         endings = (waiting[p].size() == 0 && $urandom_range(0, 5) == 0) ? 2 : 1;
       repeat (endings) random_ending(p, calm, rx_event, records);
       if (records.size() == 0 && $urandom_range(0, 8 * record_rate) == 0)
-        records.push_back(random_record(p, calm));
+        records.push_back(random_record(p));
       if (waiting[p].size() != 0) late_records++;
       else if (records.size() == 2 && $urandom_range(0, 1) != 0) records.reverse();
       ingress_event[p] <= rx_event;
       ingress_log[p] <= (records.size() != 0) ? records.pop_front() : '0;
       waiting[p] = records;
-      egress_log[p] <= ($urandom_range(0, record_rate) == 0) ? random_record(NPORTS + p, calm) : '0;
+      egress_log[p] <= ($urandom_range(0, record_rate) == 0) ? random_record(NPORTS + p) : '0;
       recent_records[p] = 0;
     end
     for (int unsigned i = 0; i < RECORDS; i++)
