@@ -612,8 +612,9 @@ contained, where it sets only the error status.
      - Cut by the gap limit
      - TRUNCATED
    * - 4
-     - A sop that fails the open TLP or an eop dwords field out of range, Fmt
-       and Type, then credits, then length and the other header checks
+     - A sop that fails the open TLP, an eop dwords field out of range or a
+       one-beat TLP under 3 dwords, Fmt and Type, then credits, then length
+       and the other header checks
      - MALFORMED, OVERFLOW or MALFORMED
    * - 5
      - Caught in flight
@@ -630,7 +631,9 @@ Eop dwords field
 
 Stage 0 checks the dwords field of every received eop beat that is not
 nullified. A field of 0 or above W/32 marks the beat with ``dwords_bad``, and
-at its tail the TLP ends as MALFORMED ahead of the other checks of rule 4. A
+so does a field of 1 or 2 on a sop beat, which ends a TLP shorter than 3
+dwords. At its tail the TLP ends as MALFORMED ahead of the other checks of
+rule 4. A
 TLP that has been forwarded cut-through gets a malformed tail, which the
 egress ends with a nullified eop beat. Stage 0 also clamps the field to W/32,
 so the dword count of stage 2 and the packer never see more dwords than one

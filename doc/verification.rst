@@ -628,7 +628,8 @@ The ingress unit testbench ends eop beats with a dwords field of 0 or of
 W/32 + 1 on each of its ports. The cases are an empty eop beat after a TLP of
 whole beats and an eop beat that carries W/32 dwords of a TLP one dword
 longer, both on one-beat and on longer TLPs, a field of 31, a TLP beyond the
-header credits of its class with either field, and nullified eops with either
+header credits of its class with either field, one-beat writes of 1 and 2
+dwords beyond the posted header credits, and nullified eops with either
 field. A one-beat TLP with a field of 0 is expected as a 3-dword MRd of
 Length 0, because dword 0 reads as 0. Every case is followed by a good TLP and
 runs in three rounds: forwarded with prompt egress readers, routed at random,
