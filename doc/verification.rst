@@ -797,7 +797,10 @@ printed as one of these outcomes:
 
 A build error or a wall-clock time-out is never a catch. A row leaves the
 table only if its line no longer exists or it does not build, and later
-draws only add rows. ``dv/mutants_enabled.txt`` lists the units whose rows
+draws only add rows. ``python3 scripts/mutants.py draw --add`` refills the
+table to 30 rows from the same seeded shuffle, keeping half of them in
+control logic. Row M03 left the table when the trigger decoder of
+``qps_contain`` was removed, and M31 was drawn in its place. ``dv/mutants_enabled.txt`` lists the units whose rows
 run. The run ends with ``mutants: N passed, M failed``, where caught, proved
 and waived rows pass.
 
@@ -928,8 +931,8 @@ Proofs
 A bounded proof finds no failure within that many cycles from reset and says
 nothing beyond them. The depths are set by the time limit.
 
-The last run of ``make formal`` (commit d7b33e6, clean clone, no other build
-on the machine) passed in 32 s of wall time and 64 s of CPU time. It proved
+The last run of ``make formal`` (commit c59cfc8, clean clone, no other build
+on the machine) passed in 48 s of wall time and 96 s of CPU time. It proved
 138 properties and bounded 45. The proofs took these times, in seconds of
 wall and CPU time as SymbiYosys reports them (0 means under one second):
 
@@ -940,29 +943,29 @@ wall and CPU time as SymbiYosys reports them (0 means under one second):
      - Wall
      - CPU
    * - ``order_queue`` ``port_posted_request``
-     - 11
-     - 11
+     - 15
+     - 15
    * - ``order_queue`` ``port_posted_completion``
-     - 13
-     - 13
+     - 16
+     - 17
    * - ``order_queue`` ``generator_path``
-     - 2
-     - 2
+     - 4
+     - 4
    * - ``order_queue`` ``port_path_bmc``
-     - 8
-     - 8
+     - 16
+     - 16
    * - ``buffer_bank`` ``rows8``
      - 0
      - 0
    * - ``ingress_credit`` ``narrow_prove``
-     - 1
+     - 2
      - 2
    * - ``egress_sched`` ``upstream_bmc``
-     - 8
-     - 8
+     - 11
+     - 12
    * - ``egress_sched_rr`` ``bound_prove``
-     - 8
-     - 14
+     - 12
+     - 22
 
 Two proofs run at a time.
 

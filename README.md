@@ -205,27 +205,30 @@ of one unit.
 ### CI time
 
 The last complete run of `bash .ci/run` was on a clean clone of commit
-d7b33e6, with an empty `HOME` and an empty compiler cache, on eight cores
+c59cfc8, with an empty `HOME` and an empty compiler cache, on eight cores
 (`JOBS=8`) with no other build on the machine. It ended with
-`231 passed, 0 failed`. The commits after d7b33e6 change documents only.
+`243 passed, 0 failed`. The commits after c59cfc8 change documents only.
 
 | Phase | Make target | Wall time | CPU time |
 |---|---|---|---|
-| Lint | `make lint` | 19 s | 34 s |
-| Elaboration | `make elab` | 21 s | 43 s |
-| Formal | `make formal` | 32 s | 64 s |
-| Tests | `make test` | 300 s | 2,353 s |
-| Coverage report | `make coverage` | 10 s | 9 s |
-| Planted faults | `make mutants` | 448 s | 3,540 s |
-| Whole run | `bash .ci/run` | 830 s | 6,043 s |
+| Lint | `make lint` | 28 s | 46 s |
+| Elaboration | `make elab` | 32 s | 61 s |
+| Formal | `make formal` | 48 s | 96 s |
+| Tests | `make test` | 458 s | 3,588 s |
+| Coverage report | `make coverage` | 12 s | 13 s |
+| Planted faults | `make mutants` | 650 s | 4,962 s |
+| Whole run | `bash .ci/run` | 1,229 s | 8,766 s |
 
-The build folder, compiler cache included, peaked at 5,059 MB. On eight
+The build folder, compiler cache included, peaked at 5,362 MB. On eight
 cores the whole run meets the half-hour aim, and lint, elab and test took
-340 s against the aim of ten minutes. The longest steps of the test phase are
-the builds of `tb_storage` (341 CPU seconds, 223 s of wall time) and
-`tb_accel` (262 CPU seconds, 199 s) with coverage, the build of the
-containment unit testbench (280 CPU seconds, 213 s) and the cocotb
-enumeration test of the storage build (133 s of wall time).
+518 s against the aim of ten minutes. The longest steps of the test phase are
+the build of the containment unit testbench (563 CPU seconds, 349 s of wall
+time), the builds of `tb_storage` (492 CPU seconds, 351 s) and `tb_accel`
+(405 CPU seconds, 322 s) with coverage, and the cocotb enumeration test of
+the storage build (202 s of wall time). Every phase took 35 to 50 percent
+more CPU time than in the clean-clone run of commit d7b33e6, also lint, elab
+and formal, whose inputs barely changed, which points to a slower machine
+rather than to the change.
 
 On two cores (`taskset -c 0,1`, `JOBS=2`) a clean-clone run of the same
 commit also ended with `231 passed, 0 failed`, in 3,027 s for the whole run
@@ -254,21 +257,21 @@ coverage files of those runs.
 | The same with the shared pool held by the idle upstream posted class | at least 48 bytes per cycle | 54.0 bytes per cycle (test `throughput_pool_drained`) | `make test` |
 | Upstream posted data credits grown into the pool while the drives hold their credits | above the minimum of 256 | 340, with 84 lines allocated from a storage pool of 28 lines, shrinking to 272 at idle, where the pool holds 24 free lines again (test `throughput_pool_drained`) | `make test` |
 | Idle cut-through latency, worst port pair | at most 32 cycles | 30 cycles (storage, x4 to x8), 21 cycles (accelerator), test `latency` | `make test` |
-| Requests queued toward an egress whose path FIFOs are full at a containment, last one handed to the generator | within the 256 cycles of the containment bound, which also covers the completion leaving | 84 to 195 cycles after the close, with 102 to 390 TLPs queued (egress unit testbench, full close window, seeds 1 to 3, all egresses, clean-clone run of commit d7b33e6) | `make test` |
-| Last completion owed after a stall trigger | at most 256 cycles | 43 to 45 cycles (test `stall_trigger`, both builds, clean-clone run of commit d7b33e6) | `make test` |
-| Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 9 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds, clean-clone run of commit d7b33e6) | `make test` |
-| Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 59 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds, clean-clone run of commit d7b33e6) | `make test` |
-| Reopen after a containment or link-down, from the latest event that the specification (Containment) lists | at most 32 cycles (specification) | 1 to 23 cycles over the reopens the model judged in 14 runs, worst in `release_holding` (storage); reopens before the release write's completion left are not judged (clean-clone run of commit d7b33e6) | `make test` |
+| Requests queued toward an egress whose path FIFOs are full at a containment, last one handed to the generator | within the 256 cycles of the containment bound, which also covers the completion leaving | 84 to 195 cycles after the close, with 102 to 390 TLPs queued (egress unit testbench, full close window, seeds 1 to 3, all egresses, clean-clone run of commit c59cfc8) | `make test` |
+| Last completion owed after a stall trigger | at most 256 cycles | 43 to 45 cycles (test `stall_trigger`, both builds, clean-clone run of commit c59cfc8) | `make test` |
+| Last transmit beat after a containment trigger, port busy at the trigger, 16 requests queued | at most 16 cycles | 2 to 9 cycles over the surprise, poisoned-write, overflow and malformed triggers (test `containment_figures`, both builds, clean-clone run of commit c59cfc8) | `make test` |
+| Last owed completion after a containment trigger, every upstream NP header credit queued toward the port | at most 256 cycles | 59 to 71 cycles for those four triggers, 17 to 49 cycles for the stall trigger (test `containment_figures`, both builds, clean-clone run of commit c59cfc8) | `make test` |
+| Reopen after a containment or link-down, from the latest event that the specification (Containment) lists | at most 32 cycles (specification) | 1 to 23 cycles over the reopens the model judged in 14 runs, worst in `release_holding` (storage); reopens before the release write's completion left are not judged (clean-clone run of commit c59cfc8) | `make test` |
 | Free latency of a nullified header-store entry, eop to free | at most 18 cycles (microarchitecture document, Spare entries), asserted in every run | worst 15 cycles (`drain_spares`, accelerator build), 13 in `nullify_spares` | `make test` |
-| Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 proved equivalent by SymbiYosys (M07, M25), 1 waived (M19), 0 survivors, in the clean-clone run of commit d7b33e6 | `make mutants` |
-| Formal checks at small sizes | every property proved or bounded as documented | 138 properties proved (order queue with FIFOs of 2 and stale stamps, buffer bank of 8 rows, ingress credit manager with narrow counters by induction, egress round robin between two port sources and the generator by induction of depth 16), 45 bounded to depth 8 (order queue with all three classes, egress scheduler), 32 s wall and 64 s CPU in the clean-clone run of commit d7b33e6 | `make formal` |
+| Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 proved equivalent by SymbiYosys (M07, M25), 1 waived (M19), 0 survivors, in the clean-clone run of commit c59cfc8 | `make mutants` |
+| Formal checks at small sizes | every property proved or bounded as documented | 138 properties proved (order queue with FIFOs of 2 and stale stamps, buffer bank of 8 rows, ingress credit manager with narrow counters by induction, egress round robin between two port sources and the generator by induction of depth 16), 45 bounded to depth 8 (order queue with all three classes, egress scheduler), 48 s wall and 96 s CPU in the clean-clone run of commit c59cfc8 | `make formal` |
 | Unit layouts at 575 MHz, WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed | storage upstream routing unit: 3,232 cells, setup 473.1 ps (WC) and 867.2 ps (BC), hold 22.8 and 27.4 ps; storage x4 routing unit: 3,071 cells, setup 501.7 and 862.1 ps, hold 23.2 and 30.0 ps; 0 DRC violations and 0 unrouted nets in both, laid out on commit 9d568e4, whose routing unit and package are those of this tree. No other unit laid out (see known issues) | `make pnr` |
 | Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 176.3 ps, accelerator build 310.7 ps, 0 endpoints failing in either, on the RTL of commit 517b7a2, before the revision of the reopen, spare-entry and INTx rules (not run since, see known issues) | `make synth` |
 | Slack of the loops named by the design review | at least 0 | scheduler 401.8 ps, bank allocation 328.6 ps, free bitmap 287.5 ps (storage); 408.1, 364.4 and 337.2 ps (accelerator), RTL of commit 517b7a2 | `make synth` |
 | Cells and macros after synthesis | none given | storage 850,549 cells, 166,164 um2, 60 macros; accelerator 588,221 cells, 129,533 um2, 50 macros, RTL of commit 517b7a2 | `make synth` |
 | Flip-flop bits outside the macros | none given | storage 120,713, accelerator 81,338, RTL of commit 517b7a2 | `make synth` |
 | Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains, RTL of commit 517b7a2 | `make synth` |
-| Line and branch coverage of the top-level tests of both builds, every unit, with the exclusions of `dv/coverage_exclusions.txt` | 90 percent of lines and of branches in every unit, and the test plan's cover points | 99.7 percent of lines (3,150 of 3,159), 96.7 percent of branches (4,273 of 4,418), every unit at 95.3 percent or more of branches and 98.7 percent or more of lines, 65 of 65 cover points hit, from the top-level runs of the clean-clone run of commit d7b33e6 | `make test`, `make coverage` |
+| Line and branch coverage of the top-level tests of both builds, every unit, with the exclusions of `dv/coverage_exclusions.txt` | 90 percent of lines and of branches in every unit, and the test plan's cover points | 99.7 percent of lines (3,148 of 3,157), 97.1 percent of branches (4,274 of 4,403), every unit at 95.3 percent or more of branches and 98.7 percent or more of lines, 65 of 65 cover points hit, from the top-level runs of the clean-clone run of commit c59cfc8 | `make test`, `make coverage` |
 | `bash .ci/run`, clean clone, empty compiler cache, commit d7b33e6 | 30 minutes for the whole run, 10 for lint, test and elab | eight cores: 830 s for the whole run, 340 s for lint, elab and test; two cores: 3,027 s for the whole run, 1,205 s for lint, elab and test | `bash .ci/run` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
 | Murphi live-context model | under 5 minutes | 1,018,846 states in 131 s | `make model` |
