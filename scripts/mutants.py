@@ -2,6 +2,7 @@
 """Planted-fault (mutant) table: draw lines once, then run each mutant on a copy."""
 
 import argparse
+import functools
 import os
 import re
 import shutil
@@ -94,9 +95,14 @@ def shuffled(seed):
                           capture_output=True, text=True, check=True).stdout.splitlines()
 
 
-def table_row(index, unit, kind, path, number, old, new):
+@functools.lru_cache(maxsize=None)
+def source_lines(path):
     with open(os.path.join(ROOT, path)) as source_file:
-        original = source_file.readlines()[int(number) - 1].rstrip("\n")
+        return [line.rstrip("\n") for line in source_file]
+
+
+def table_row(index, unit, kind, path, number, old, new):
+    original = source_lines(path)[int(number) - 1]
     mutated = original.split("//")[0].replace(old, new, 1).strip()
     return "\t".join([f"M{index:02d}", unit, kind, path, number, original.strip(), mutated,
                       f"unit_{unit}", "-"]) + "\n"
@@ -126,9 +132,10 @@ def add(count, seed):
     index = max(int(row["id"][1:]) for row in rows)
     added = []
     for line in shuffled(seed):
+        if max(missing.values()) <= 0:
+            break
         unit, kind, path, number, old, new = line.split("\t")
-        with open(os.path.join(ROOT, path)) as source_file:
-            text = source_file.readlines()[int(number) - 1].strip()
+        text = source_lines(path)[int(number) - 1].strip()
         if missing[kind] <= 0 or (path, text) in taken:
             continue
         index += 1
