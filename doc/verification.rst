@@ -1878,7 +1878,7 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Slack is in ps, area in um2. Both units were laid out by ``make pnr`` on
-commit 9d568e4, whose ``rtl/qps_route.sv`` and ``rtl/qps_pkg.sv`` are those
+commit c59cfc8, whose ``rtl/qps_route.sv`` and ``rtl/qps_pkg.sv`` are those
 of this tree, so the layouts stand for the routing units of this tree.
 
 .. list-table::

@@ -207,7 +207,8 @@ of one unit.
 The last complete run of `bash .ci/run` was on a clean clone of commit
 c59cfc8, with an empty `HOME` and an empty compiler cache, on eight cores
 (`JOBS=8`) with no other build on the machine. It ended with
-`243 passed, 0 failed`. The commits after c59cfc8 change documents only.
+`243 passed, 0 failed`. The commits after c59cfc8 change documents and the
+`draw --add` command of `scripts/mutants.py`, which CI does not run.
 
 | Phase | Make target | Wall time | CPU time |
 |---|---|---|---|
@@ -265,7 +266,7 @@ coverage files of those runs.
 | Free latency of a nullified header-store entry, eop to free | at most 18 cycles (microarchitecture document, Spare entries), asserted in every run | worst 15 cycles (`drain_spares`, accelerator build), 13 in `nullify_spares` | `make test` |
 | Planted faults caught | 30 rows, at most 2 waived | 27 caught, 2 proved equivalent by SymbiYosys (M07, M25), 1 waived (M19), 0 survivors, in the clean-clone run of commit c59cfc8 | `make mutants` |
 | Formal checks at small sizes | every property proved or bounded as documented | 138 properties proved (order queue with FIFOs of 2 and stale stamps, buffer bank of 8 rows, ingress credit manager with narrow counters by induction, egress round robin between two port sources and the generator by induction of depth 16), 45 bounded to depth 8 (order queue with all three classes, egress scheduler), 48 s wall and 96 s CPU in the clean-clone run of commit c59cfc8 | `make formal` |
-| Unit layouts at 575 MHz, WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed | storage upstream routing unit: 3,232 cells, setup 473.1 ps (WC) and 867.2 ps (BC), hold 22.8 and 27.4 ps; storage x4 routing unit: 3,071 cells, setup 501.7 and 862.1 ps, hold 23.2 and 30.0 ps; 0 DRC violations and 0 unrouted nets in both, laid out on commit 9d568e4, whose routing unit and package are those of this tree. No other unit laid out (see known issues) | `make pnr` |
+| Unit layouts at 575 MHz, WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed | storage upstream routing unit: 3,232 cells, setup 473.1 ps (WC) and 867.2 ps (BC), hold 22.8 and 27.4 ps; storage x4 routing unit: 3,071 cells, setup 501.7 and 862.1 ps, hold 23.2 and 30.0 ps; 0 DRC violations and 0 unrouted nets in both, laid out on commit c59cfc8, whose routing unit and package are those of this tree. No other unit laid out (see known issues) | `make pnr` |
 | Setup slack at 575 MHz, slow corner, after synthesis | at least 0 | storage build 176.3 ps, accelerator build 310.7 ps, 0 endpoints failing in either, on the RTL of commit 517b7a2, before the revision of the reopen, spare-entry and INTx rules (not run since, see known issues) | `make synth` |
 | Slack of the loops named by the design review | at least 0 | scheduler 401.8 ps, bank allocation 328.6 ps, free bitmap 287.5 ps (storage); 408.1, 364.4 and 337.2 ps (accelerator), RTL of commit 517b7a2 | `make synth` |
 | Cells and macros after synthesis | none given | storage 850,549 cells, 166,164 um2, 60 macros; accelerator 588,221 cells, 129,533 um2, 50 macros, RTL of commit 517b7a2 | `make synth` |
