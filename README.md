@@ -232,11 +232,12 @@ and formal, whose inputs barely changed, which points to a slower machine
 rather than to the change.
 
 On two cores (`taskset -c 0,1`, `JOBS=2`) a clean-clone run of the same
-commit also ended with `231 passed, 0 failed`, in 3,027 s for the whole run
-(6,001 s CPU) and 1,205 s for lint, elab and test (lint 22 s, elab 23 s, test
-1,160 s), with formal 31 s, coverage 10 s and planted faults 1,780 s. That is
-within thirty minutes only on eight cores, and lint, elab and test miss the
-ten-minute aim on two cores (see known issues).
+commit also ended with `243 passed, 0 failed`, in 5,249 s for the whole run
+(10,403 s CPU) and 1,878 s for lint, elab and test (lint 26 s, elab 26 s,
+test 1,826 s), with formal 36 s, coverage 15 s and planted faults 3,319 s.
+For its first twenty minutes two layout runs used the other six cores of the
+machine. That is within thirty minutes only on eight cores, and lint, elab
+and test miss the ten-minute aim on two cores (see known issues).
 
 The unit testbench builds that set the length of earlier runs were cut
 without dropping a check. The egress unit testbench now runs its models in one
@@ -273,7 +274,7 @@ coverage files of those runs.
 | Flip-flop bits outside the macros | none given | storage 120,713, accelerator 81,338, RTL of commit 517b7a2 | `make synth` |
 | Pins a reset synchronizer reaches | control outputs only | the 33 (storage) and 19 (accelerator) control outputs and the synchronizer chains, RTL of commit 517b7a2 | `make synth` |
 | Line and branch coverage of the top-level tests of both builds, every unit, with the exclusions of `dv/coverage_exclusions.txt` | 90 percent of lines and of branches in every unit, and the test plan's cover points | 99.7 percent of lines (3,148 of 3,157), 97.1 percent of branches (4,274 of 4,403), every unit at 95.3 percent or more of branches and 98.7 percent or more of lines, 65 of 65 cover points hit, from the top-level runs of the clean-clone run of commit c59cfc8 | `make test`, `make coverage` |
-| `bash .ci/run`, clean clone, empty compiler cache, commit d7b33e6 | 30 minutes for the whole run, 10 for lint, test and elab | eight cores: 830 s for the whole run, 340 s for lint, elab and test; two cores: 3,027 s for the whole run, 1,205 s for lint, elab and test | `bash .ci/run` |
+| `bash .ci/run`, clean clone, empty compiler cache, commit c59cfc8 | 30 minutes for the whole run, 10 for lint, test and elab | eight cores: 1,229 s for the whole run, 518 s for lint, elab and test; two cores: 5,249 s for the whole run, 1,878 s for lint, elab and test | `bash .ci/run` |
 | Murphi path model | under 5 minutes | 3,253,972 states in 91 s | `make model` |
 | Murphi live-context model | under 5 minutes | 1,018,846 states in 131 s | `make model` |
 
@@ -297,7 +298,7 @@ its root cause as far as it is known, in `dv/known_failing.txt`.
 | Timing after the revision | check not run | `make synth` met 575 MHz at the slow corner in both builds on the RTL before the revision of the reopen, spare-entry and INTx rules (commit 517b7a2). It has not been run on the revised RTL, in which the scheduler also weighs the stale bits of its heads and the nullified drain of the ingress store has a second line list and a rotating pick, nor on the later receive, error-kind and pool changes. Among those, the low flag of the shared pool now counts the give-backs on the registered requests of its cycle, so a count and a compare lie on the path from those requests through the flag to the credit managers of every ingress. The unit layouts time that path only in pieces, and only the routing units have been laid out. |
 | Layout sign-off | check not complete | `make pnr` lays out units with the stock flow at both corners. Only the two routing units of the storage build have been laid out, and both meet sign-off (see Measured results). The buffer (295,646 cells with 32 macros), the x8 egress (90,762), the containment unit (70,948), the x8 ingress (67,502), the x4 ingress (50,153) and the x4 egress (47,691) are above 40,000 cells and have no reduced configuration. The buffer cannot be reduced through its parameters, because the line width and the bank count are package constants. The generator (22,727 cells) and the configuration unit (19,074) were not laid out, and no unit of the accelerator build was synthesized alone. |
 | Gate-level checks | check not run | `make gls` has not finished on either build. The storage netlist synthesis was still in technology mapping after 2.5 hours on a loaded machine, the accelerator build was not synthesized, and the smoke test on a whole netlist has not been tried. The reset testbench and the macro models were run only on small netlists. |
-| CI time | target missed on two cores | A clean-clone `bash .ci/run` of commit d7b33e6 took 830 s for the whole run and 340 s for lint, elab and test on eight cores, which meets both aims. On two cores it took 3,027 s for the whole run against the aim of thirty minutes and 1,205 s for lint, elab and test against the aim of ten. In the test phase (1,160 s) the ten testbench builds took 1,192 CPU seconds, 581 of them for the two top-level testbenches with coverage and 258 for the containment unit testbench, and the two cocotb builds and runs 334. The planted-fault phase (1,780 s) is its 30 builds and runs. |
+| CI time | target missed on two cores | A clean-clone `bash .ci/run` of commit c59cfc8 took 1,229 s for the whole run and 518 s for lint, elab and test on eight cores, which meets both aims. On two cores it took 5,249 s for the whole run against the aim of thirty minutes and 1,878 s for lint, elab and test against the aim of ten. In the test phase (1,826 s) the longest builds were the containment unit testbench (688 CPU seconds) and the two top-level testbenches with coverage (466 and 347), and the two cocotb runs took 470 s of wall time. The planted-fault phase (3,319 s) is its 37 builds and runs (30 planted faults and 7 unmutated unit testbenches). The eight-core run of this commit took 35 to 50 percent more CPU time per phase than the clean-clone run of commit d7b33e6, also in lint, elab and formal, so part of the rise is the machine. |
 | Reopen checks | weakness | The model checks the reopen bound only where the release write's completion leaves before the reopen, because it cannot see the cycle the write takes effect. Reopens before that completion are counted and not judged. `stall_stale_backlog` leaves no stale TLP queued toward the port at its link-up on the current RTL, because the single-beat stream drains before the link comes up, so the case of the design review row DR-25 is checked at the top level only as far as no STALL trigger follows the reopen. The egress unit testbench answers up to 17 stale requests per egress after a reopen. |
 | Beat outside a TLP | weakness | A receive beat without sop while no TLP is open is ignored by the ingress, and the specification says nothing of it. The assertion "beat outside a TLP" of the receive stage fires on it, although the data link layer contract does not forbid it. The DLL models never send such a beat. |
 | Pool growth by several ports | weakness | Several classes can grow in the same cycle while the pool is just above its low mark, so the pool can fall below 8 free lines, and the specification gives no bound for that. A trial with four drives growing together, which is not in the suite, ended at 4 free lines. |
